@@ -1,0 +1,916 @@
+Kingsnake-LDPC interface specification
+======================================
+
+Kingsnake-LDPC reads 4 KiB-class codewords from NAND flash through the
+channel sequencers, decodes them with quasi-cyclic LDPC decoders and writes the
+corrected payload into buffer memory. You hand it a job descriptor for each
+codeword and get back one completion for it. A read that fails to decode is
+escalated inside the block, and the completion says whether the data was
+corrected.
+
+This document specifies everything seen at the ports and registers, and the
+contract of each unit at its boundaries. A testbench or reference model written
+from it must agree with the RTL bit for bit where a rule is marked exact.
+
+Builds
+------
+
+One parameterized top, ``ks_ldpc``, is shipped as two builds. Both have the same
+ports, because every struct is sized for the enterprise build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - ``ks_ldpc_ent``
+     - ``ks_ldpc_cli``
+   * - ``MAX_Z`` (largest lifting factor)
+     - 256
+     - 128
+   * - ``NUM_HARD_DEC`` x lanes
+     - 3 x 256
+     - 1 x 128
+   * - ``SOFT_LANES``
+     - 128
+     - 32
+   * - ``HOST_CTX`` + ``MEMBER_CTX``
+     - 256 + 8
+     - 64 + 4
+   * - ``NUM_SLOTS`` (staging plane slots)
+     - 272
+     - 80
+   * - ``NUM_DIES``
+     - 128
+     - 32
+   * - Code profiles
+     - 16
+     - 16
+
+A hard decoder has as many lanes as the build's largest Z. The block has one
+clock, ``clk_i``, with a target of 425 MHz, and one active-low asynchronous
+reset, ``rst_ni``.
+
+Ports
+-----
+
+All struct types are defined in ``ks_pkg``. Every stream is valid-ready: a
+transfer happens in a cycle where valid and ready are both high, and a source
+must hold its payload stable while valid is high and ready is low.
+
+.. list-table:: Top-level ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``desc_valid_i``, ``desc_ready_o``, ``desc_i``
+     - in
+     - 1, 1, 171
+     - Job descriptor stream (``desc_t``)
+   * - ``cpl_valid_o``, ``cpl_ready_i``, ``cpl_o``
+     - out
+     - 1, 1, 94
+     - Completion stream (``cpl_t``)
+   * - ``paddr_i``, ``psel_i``, ``penable_i``, ``pwrite_i``, ``pwdata_i``, ``pstrb_i``, ``pprot_i``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 requester side
+   * - ``pready_o``, ``prdata_o``, ``pslverr_o``
+     - out
+     - 1, 32, 1
+     - APB4 completer side
+   * - ``awid_o``, ``awaddr_o``, ``awlen_o``, ``awsize_o``, ``awburst_o``, ``awcache_o``, ``awprot_o``, ``awvalid_o``
+     - out
+     - 4, 64, 8, 3, 2, 4, 3, 1
+     - AXI4 write address
+   * - ``awready_i``
+     - in
+     - 1
+     -
+   * - ``wdata_o``, ``wstrb_o``, ``wlast_o``, ``wvalid_o``
+     - out
+     - 256, 32, 1, 1
+     - AXI4 write data
+   * - ``wready_i``
+     - in
+     - 1
+     -
+   * - ``bid_i``, ``bresp_i``, ``bvalid_i``
+     - in
+     - 4, 2, 1
+     - AXI4 write response
+   * - ``bready_o``
+     - out
+     - 1
+     -
+   * - ``freq_valid_o``, ``freq_ready_i``, ``freq_o``
+     - out
+     - 1, 1, 103
+     - Flash read request stream (``flash_req_t``)
+   * - ``fd_tvalid_i``, ``fd_tready_o``, ``fd_tdata_i``, ``fd_tlast_i``, ``fd_tuser_i``
+     - in
+     - 1, 1, 256, 1, 17
+     - Flash data, AXI4-Stream (``flash_user_t`` on tuser)
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, level
+
+The AXI4 master drives ``awid_o`` = 0, ``awsize_o`` = 5 (32 bytes),
+``awburst_o`` = INCR, ``awcache_o`` = 0011 and ``awprot_o`` = 000. It has no
+read channels.
+
+Job descriptor
+~~~~~~~~~~~~~~
+
+.. list-table:: ``desc_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Returned unchanged in the completion
+   * - ``die``
+     - 7
+     - Die of the codeword, below ``NUM_DIES``
+   * - ``row``
+     - 24
+     - Row (page) address, passed to the channel sequencer
+   * - ``cw_index``
+     - 2
+     - Codeword index within the page
+   * - ``page_type``
+     - 2
+     - Page type (lower, middle, upper, top)
+   * - ``profile``
+     - 4
+     - Code profile
+   * - ``bucket``
+     - 2
+     - Retention bucket, used for the LLR lookup
+   * - ``dest``
+     - 64
+     - Byte address of the payload in buffer memory, 32-byte aligned
+   * - ``offsets``
+     - 4 x 8
+     - Initial read offsets in DAC steps, signed, offset 3 in the top byte
+   * - ``stripe_width``
+     - 6
+     - 0 when the codeword belongs to no stripe, else 2 to 32 members
+   * - ``member_index``
+     - 5
+     - Position of this codeword in its stripe
+   * - ``stripe_first_die``
+     - 7
+     - Die of stripe member 0; member k lies on die ``stripe_first_die`` + k
+
+Completion
+~~~~~~~~~~
+
+.. list-table:: ``cpl_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Tag of the descriptor
+   * - ``status``
+     - 3
+     - ``status_e``: OK 0, ERASED 1, UNCORRECTABLE 2, DESC_ERROR 3, FLASH_ERROR 4, WRITE_ERROR 5
+   * - ``step``
+     - 3
+     - ``step_e``: recovery step that produced the result (first read 0, history 1, retry 2, valley 3, soft read 4, soft decode 5, stripe 6, none 7)
+   * - ``reads``
+     - 4
+     - Flash reads issued for the job
+   * - ``iterations``
+     - 8
+     - Decoder iterations of the last decode
+   * - ``corrected``
+     - 16
+     - Bits changed by the last decode, over the whole codeword
+   * - ``offsets``
+     - 4 x 8
+     - Offsets of the last read
+   * - ``syndrome_weight``
+     - 12
+     - Final syndrome weight of the last decode when it failed, else 0
+
+Field values by status:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - ``step``
+     - ``reads``
+     - ``iterations``, ``corrected``
+     - ``offsets``
+     - ``syndrome_weight``
+   * - OK
+     - step of the successful decode
+     - reads issued
+     - of the successful decode
+     - of the read that was decoded
+     - 0
+   * - UNCORRECTABLE
+     - step of the last decode
+     - reads issued
+     - of the last decode
+     - of the last read
+     - final weight of the last decode
+   * - ERASED
+     - first read
+     - 1
+     - 0
+     - of the read
+     - 0
+   * - FLASH_ERROR
+     - step of the failing read
+     - reads issued
+     - 0
+     - of the failing read
+     - 0
+   * - WRITE_ERROR
+     - step of the decode whose write failed
+     - reads issued
+     - of that decode
+     - of that read
+     - 0
+   * - DESC_ERROR
+     - none
+     - 0
+     - 0
+     - 0
+     - 0
+
+Completions leave in the order in which jobs finish, not in descriptor order.
+Every accepted descriptor produces exactly one completion.
+
+Flash read request
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``flash_req_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``read_tag.ctx``
+     - 9
+     - Context of the job
+   * - ``read_tag.seq``
+     - 4
+     - Read sequence number of the context
+   * - ``die``, ``row``, ``cw_index``, ``page_type``
+     - 7, 24, 2, 2
+     - From the descriptor (a stripe member uses its own die)
+   * - ``offsets``
+     - 4 x 8
+     - Signed read-threshold offsets in DAC steps
+   * - ``strobes``
+     - 3
+     - 1 for a hard read, 3 or 7 for a soft read
+   * - ``spacing``
+     - 4
+     - DAC steps between strobes of a soft read, 0 for a hard read
+   * - ``plane_beats``
+     - 8
+     - Length of each plane in beats, ceil(``nb`` x Z / 256)
+
+The read sequence number of a context advances by one, modulo 16, with every
+read that the context issues, across jobs. It is cleared only by reset.
+
+Flash data
+~~~~~~~~~~
+
+A read returns ``strobes`` planes. Each plane is ``plane_beats`` beats of 256
+bits, the last beat flagged by ``fd_tlast_i``. ``fd_tuser_i`` carries
+``flash_user_t``: the read tag, the plane index (0 to ``strobes`` - 1) and an
+error flag. The planes of one read arrive in plane order, and the beats of a
+plane in order. Beats of different reads may interleave at any beat.
+
+A failing read is answered with one error beat, a beat with the error flag and
+``fd_tlast_i`` set, whose data is ignored. No beat of that read follows it.
+Beats of the read sent before the error beat are kept until the read ends.
+
+A plane whose ``fd_tlast_i`` arrives before beat ``plane_beats`` - 1, or that
+runs past ``plane_beats`` beats, is a wrong-length plane. Beats past the
+expected length are dropped. The read ends when every plane has seen its
+``fd_tlast_i`` or when an error beat arrives.
+
+The block drops, and records in the error log, a beat whose read tag is not the
+context's current read (``ErrStaleBeat``) or whose context has no open read or
+whose plane index is not expected (``ErrUnexpectedBeat``). Beats of a read that
+the block has abandoned (see `Reset and read timeout`_) are dropped without a
+log entry.
+
+Code and data format
+--------------------
+
+A code profile has ``mb`` block rows (1 to 12), ``nb`` block columns (``mb`` + 1
+to 152) and a lifting factor Z, a multiple of 16 from 32 to the build's
+``MAX_Z``. The codeword has N = ``nb`` x Z bits and the payload K = ``kb`` x Z
+bits, with ``kb`` = ``nb`` - ``mb``. Block column c holds codeword bits c x Z to
+c x Z + Z - 1, and the first ``kb`` block columns are the payload.
+
+A circulant (r, c, s) with 0 <= s < Z connects check r x Z + k to codeword bit
+c x Z + ((k + s) mod Z), for k = 0 to Z - 1. The syndrome of a word x is
+
+   S[r x Z + k] = XOR over the circulants (r, c, s) of row r of x[c x Z + ((k + s) mod Z)]
+
+and x is a codeword when every syndrome bit is zero. The syndrome weight is the
+number of ones in S (at most 12 x 256 = 3,072).
+
+Codeword bit i travels in bit i mod 256 of beat i / 256 of a plane. A plane is
+ceil(N / 256) beats, and bits N and above of the last beat are padding that the
+block ignores. Payload bit i likewise leaves in bit i mod 256 of AXI beat
+i / 256. Payload byte j is bits 8j to 8j + 7, least significant bit first, so
+byte j of an AXI beat is ``wdata_o[8j+7:8j]``.
+
+The payload is K / 8 bytes. Its last four bytes hold the zlib CRC-32
+(reflected polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) of the
+bytes before them, least significant byte first.
+
+Code profiles
+-------------
+
+The block holds 16 profiles. A profile is written through the profile load
+window, and a descriptor may use it once it is valid.
+
+Load procedure
+~~~~~~~~~~~~~~
+
+1. Write ``PROF_GEOM`` with ``mb``, ``nb`` and Z.
+2. Write ``PROF_CMD`` with the profile number and the OPEN command. The open
+   is refused, with PSLVERR and an error log entry, when the profile's use
+   count is not zero (``ErrProfileBusy``), when another load is open
+   (``ErrProfileState``), or when the geometry is outside the limits above
+   (``ErrProfileGeometry``). A refused open changes nothing. An accepted open
+   marks the profile not valid, clears its circulants and advances its load
+   generation by one (modulo 256).
+3. Write each nonzero circulant to ``PROF_ENTRY``, grouped by block row in
+   ascending row order. The order of the entries within a row is kept, and it
+   is the soft decoder's processing order.
+4. Write ``PROF_CMD`` with COMMIT. The profile becomes valid.
+
+Each ``PROF_ENTRY`` write is checked. An entry is refused, with PSLVERR and an
+error log entry, when no load is open (``ErrProfileState``), when its row,
+column or shift is outside the geometry (``ErrProfileEntry``), when its row is
+lower than the previous entry's row (``ErrProfileOrder``), when its row is more
+than one above the previous entry's row, or the first entry's row is not 0, so
+that a block row would be empty (``ErrProfileEmptyRow``), or when the same row
+and column were already given (``ErrProfileDuplicate``). A refused entry puts
+the load in the failed state. COMMIT is refused with PSLVERR when the load has
+failed (``ErrProfileState``) or when the last entry's row is not ``mb`` - 1
+(``ErrProfileEmptyRow``). After a refused COMMIT, or at any time while a load
+is open, ABORT closes the load and leaves the profile not valid. A failed load
+stays open until ABORT.
+
+A block column with no circulant is allowed. Its bits are never checked and
+never flipped.
+
+Use counts and the open of a profile in use
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted descriptor acquires its profile, which raises the profile's use
+count by one, and the job releases it when its completion is queued. A
+descriptor whose profile is not valid, or is open for loading, is completed
+with DESC_ERROR and acquires nothing.
+
+A descriptor's acquire and a ``PROF_CMD`` OPEN meet in one arbiter in the
+profile unit, which serves one of them per cycle. When both arrive in the same
+cycle the acquire is served first, so the descriptor is accepted and the open is
+refused as busy. Otherwise whichever reaches the arbiter first is served first:
+an open served first makes the descriptor a DESC_ERROR, and an acquire served
+first makes the open fail.
+
+LLR table
+~~~~~~~~~
+
+The LLR table holds a 5-bit signed channel value for every (profile, page type,
+retention bucket, strobe count, soft index). The strobe count selects one of two
+sets of entries: soft index 0 to 3 for three strobes and 0 to 7 for seven
+strobes. It is written and read through ``LLR_ADDR`` and ``LLR_DATA``. The
+soft decoder that reads it is not built in this release.
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned addresses of the APB window.
+Reserved bits read 0 and ignore writes. ``pstrb_i`` is ignored, so every write
+writes the whole register. ``pprot_i`` is ignored. The slave answers every
+access with ``pready_o`` after at least one wait state. An access to an address
+not listed here, or to a register marked "not built", ends with PSLVERR and
+logs ``ErrApbUnmapped``. A write to a read-only register ends with PSLVERR
+and logs ``ErrApbReadOnly``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B534C44
+     - Block identification
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - ``CAP0``
+     - RO
+     - build
+     - 8:0 ``MAX_Z``, 15:12 ``NUM_HARD_DEC``, 31:16 ``SOFT_LANES``
+   * - 0x00C
+     - ``CAP1``
+     - RO
+     - build
+     - 9:0 ``HOST_CTX``, 15:12 ``MEMBER_CTX`` / 4, 25:16 ``NUM_SLOTS``
+   * - 0x010
+     - ``CAP2``
+     - RO
+     - build
+     - 8:0 ``NUM_DIES``, 20:16 profiles (16)
+   * - 0x014
+     - ``CONTROL``
+     - RW
+     - 0x00000001
+     - 0 ``ENABLE``: descriptors are accepted while set
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0
+     - 9:0 host contexts in use, 25:16 contexts held for a late read
+   * - 0x01C
+     - ``SLOT_STATUS``
+     - RO
+     - build
+     - 9:0 free staging slots
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 error log entry added, 1 error log overflow
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x040
+     - ``PROF_CMD``
+     - WO
+     - 
+     - 3:0 profile, 9:8 command (1 OPEN, 2 COMMIT, 3 ABORT). Reads return 0
+   * - 0x044
+     - ``PROF_GEOM``
+     - RW
+     - 0
+     - 3:0 ``mb``, 15:8 ``nb``, 24:16 Z
+   * - 0x048
+     - ``PROF_ENTRY``
+     - WO
+     - 
+     - 3:0 block row, 15:8 block column, 23:16 shift. Reads return 0
+   * - 0x04C
+     - ``PROF_STATUS``
+     - RO
+     - 0
+     - 3:0 open profile, 4 load open, 5 load failed, 26:16 entries written
+   * - 0x050
+     - ``PROF_VALID``
+     - RO
+     - 0
+     - 15:0 profile valid, 31:16 profile use count not zero
+   * - 0x060
+     - ``LLR_ADDR``
+     - RW
+     - 0
+     - 11:0 index {profile, page type, bucket, seven strobes, soft index}
+   * - 0x064
+     - ``LLR_DATA``
+     - RW
+     - 0
+     - 4:0 signed value at ``LLR_ADDR``. A write stores it and advances ``LLR_ADDR`` by one
+   * - 0x080
+     - ``HARD_CTRL``
+     - RW
+     - 0x00000010
+     - 7:0 iteration limit of the hard decoder
+   * - 0x084
+     - ``HARD_THRESH0``
+     - RW
+     - 0x87654322
+     - Threshold for column degree d = 1 to 8 in bits 4d - 1 : 4d - 4
+   * - 0x088
+     - ``HARD_THRESH1``
+     - RW
+     - 0x0000CBA9
+     - Threshold for column degree d = 9 to 12 in bits 4(d - 8) - 1 : 4(d - 8) - 4
+   * - 0x08C
+     - ``SOFT_CTRL``
+     - not built
+     -
+     - Soft decoder iteration limit and normalization
+   * - 0x090
+     - ``ERASED_THRESH``
+     - RW
+     - 0x00000100
+     - 15:0 a hard plane with at most this many zeros is an erased page
+   * - 0x094
+     - ``READ_TIMEOUT``
+     - RW
+     - 0x000003E8
+     - 23:0 read timeout in units of 1,024 cycles, 0 disables it
+   * - 0x098
+     - ``SLOT_RESERVE``
+     - RW
+     - 0x00080008
+     - 8:0 slots reserved for recovery reads, 24:16 slots reserved for stripe-member reads
+   * - 0x0A0 to 0x0BC
+     - ``RECOVERY_*``
+     - not built
+     -
+     - Read budget, retry count, valley limits, recovery places per die, soft strobes and spacing
+   * - 0x0C0 to 0x0CC
+     - ``TRACKER_*``
+     - not built
+     -
+     - Row split of the tracker key, valley score select
+   * - 0x100 to 0x17C
+     - ``RETRY_TABLE``
+     - not built
+     -
+     - 4 page types x 8 entries x 4 offsets
+   * - 0x200
+     - ``ERRLOG_DATA``
+     - RO, pop
+     - 0
+     - Oldest entry, 7:0 code and 31:8 info. A read removes it. Reads 0 when empty
+   * - 0x204
+     - ``ERRLOG_STATUS``
+     - RO
+     - 0
+     - 5:0 entries held (at most 32), 31:16 entries lost since the last read of this register, which clears the count
+   * - 0x300 to 0x3FC
+     - ``STAT_*``
+     - not built
+     -
+     - Statistics counters
+
+``irq_o`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
+set. Writes to ``CONTROL``, ``HARD_*``, ``ERASED_THRESH``, ``READ_TIMEOUT`` and
+``SLOT_RESERVE`` may come at any time. A hard decoder takes its settings when it
+starts a frame, staging applies a new reserve to later reservations, and a new
+timeout applies to reads not yet timed out.
+
+``PROF_CMD``, ``PROF_ENTRY``, ``LLR_ADDR`` and ``LLR_DATA`` accesses are
+completed by the profile unit, so they take a few more wait states.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 32 entries. When it is full a new entry is lost and
+counted. Units report at most one entry per cycle each, and entries of the same
+cycle are logged in a fixed order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Info (bits 23:0)
+   * - 0x01
+     - ``ErrStaleBeat``
+     - read tag of the beat (12:0)
+   * - 0x02
+     - ``ErrUnexpectedBeat``
+     - read tag (12:0), plane index (15:13)
+   * - 0x03
+     - ``ErrPlaneLength``
+     - read tag (12:0), plane index (15:13)
+   * - 0x04
+     - ``ErrFlashResponse``
+     - read tag (12:0)
+   * - 0x05
+     - ``ErrReadTimeout``
+     - read tag (12:0)
+   * - 0x06
+     - ``ErrWriteResponse``
+     - context (8:0), bresp (17:16)
+   * - 0x07
+     - ``ErrDescriptor``
+     - descriptor tag (15:0), cause (18:16): 1 profile, 2 die, 3 alignment, 4 stripe
+   * - 0x10
+     - ``ErrProfileBusy``
+     - profile (3:0)
+   * - 0x11
+     - ``ErrProfileGeometry``
+     - ``PROF_GEOM`` bits 23:0 as written, less bit 24 of Z
+   * - 0x12
+     - ``ErrProfileEntry``
+     - ``PROF_ENTRY`` bits 23:0
+   * - 0x13
+     - ``ErrProfileDuplicate``
+     - ``PROF_ENTRY`` bits 23:0
+   * - 0x14
+     - ``ErrProfileOrder``
+     - ``PROF_ENTRY`` bits 23:0
+   * - 0x15
+     - ``ErrProfileEmptyRow``
+     - ``PROF_ENTRY`` bits 23:0, or the last row for a COMMIT
+   * - 0x16
+     - ``ErrProfileState``
+     - command or entry bits 23:0
+   * - 0x20
+     - ``ErrApbUnmapped``
+     - address (11:0), write (12)
+   * - 0x21
+     - ``ErrApbReadOnly``
+     - address (11:0)
+
+Job flow
+--------
+
+A descriptor is accepted when ``desc_ready_o`` is high. The intake validates it
+and acquires its profile. A valid descriptor takes a free host context. The
+first read is made at the descriptor's offsets as a hard read (one strobe). A
+staging slot is reserved for it before the read request leaves, and the read
+joins its die's queue. Reads leave round-robin across dies with a pending read,
+oldest first within a die.
+
+When the plane has arrived, the job ends as ERASED if the plane holds at most
+``ERASED_THRESH`` zeros among its N codeword bits. Nothing is written. Otherwise
+it is decoded by one of the hard decoders. A decode that converges streams its
+payload to the post-decode check, which computes the CRC while the AXI master
+writes the payload to ``dest``. Once every write response of the payload has
+returned, the job completes OK when the CRC matches and no response was an
+error. A decode that fails, or a payload whose CRC does not match, completes
+UNCORRECTABLE in this release, because the escalation steps are not built yet.
+
+The AXI master writes a payload in INCR bursts of at most 16 beats that never
+cross a 4 KiB boundary. Every beat has all strobes set except the last beat of a
+payload that is not a multiple of 32 bytes, whose strobes cover the payload's
+remaining bytes only. It has several bursts outstanding and uses one write ID,
+so responses return in order. Data is written as it is checked, so a failed
+attempt leaves data in buffer memory. The completion is the only verdict.
+
+A job's context and its profile use are released when its completion has been
+queued and no read of the job is outstanding.
+
+Errors and their outcomes
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Profile not valid or open for loading
+     - DESC_ERROR, ``ErrDescriptor`` cause 1
+   * - ``die`` >= ``NUM_DIES``
+     - DESC_ERROR, cause 2
+   * - ``dest`` not a multiple of 32
+     - DESC_ERROR, cause 3
+   * - ``stripe_width`` of 1 or above 32, ``member_index`` >= ``stripe_width``, or ``stripe_first_die`` + ``stripe_width`` - 1 >= ``NUM_DIES`` when ``stripe_width`` is not 0
+     - DESC_ERROR, cause 4
+   * - Error beat on the job's read
+     - FLASH_ERROR once the error beat has arrived, ``ErrFlashResponse``
+   * - Wrong-length plane on the job's read
+     - FLASH_ERROR once every plane of the read has ended, ``ErrPlaneLength``
+   * - No end of the job's read within ``READ_TIMEOUT``
+     - FLASH_ERROR at the timeout, ``ErrReadTimeout``. The context is held until the read ends
+   * - Error response (SLVERR or DECERR) to a payload write
+     - WRITE_ERROR after the payload's last response, ``ErrWriteResponse``
+   * - Plane with at most ``ERASED_THRESH`` zeros
+     - ERASED, nothing written
+   * - Decode fails, or CRC of the decoded payload does not match
+     - UNCORRECTABLE with the final syndrome weight (0 when the decode converged and the CRC failed)
+
+The causes of DESC_ERROR are checked in the order of the table, and the first
+that applies is logged. A descriptor that names a stripe but is otherwise valid
+is accepted. Stripe rebuild is not built in this release, so the job runs as if
+it named no stripe. When stripe rebuild is built, a flash error or read timeout
+on a job that names a stripe is sent to stripe rebuild instead of completing
+FLASH_ERROR, as is a failed decode after the last recovery step.
+
+A write error on a payload whose CRC did not match also completes WRITE_ERROR.
+
+Reset and read timeout
+~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_ni`` resets the whole block, which is one reset domain. It is released
+through a synchronizer inside the top, so the block leaves reset two cycles
+after ``rst_ni`` rises. Reset discards every job, profile, LLR entry, error log
+entry and register setting. While reset is asserted, and until the logic behind
+each port has left reset, ``desc_ready_o``, ``fd_tready_o``, ``cpl_valid_o``,
+``freq_valid_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o`` and ``pready_o`` are
+low. A descriptor or APB access presented in the first cycle after reset waits
+until it is accepted.
+
+The channel sequencers' queue of this block's reads and the AXI write path are
+in the block's reset domain. When the block is reset, the channel sequencers
+drop every read of this block that has not been fully returned, and the AXI
+path drops every write burst in flight, so no beat or response issued before a
+reset arrives after it.
+
+When the read timeout fires, the job ends FLASH_ERROR and its slots are
+released, but its context stays off the free list until the read's last plane
+or error beat arrives. Beats of such an abandoned read are dropped. A context
+held this way is counted in ``STATUS``. A read that never ends holds its context
+until reset. This keeps a late plane from being taken as the read of a later
+job on the same context, whose read tag could match.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Descriptor acquire and OPEN of the same profile
+     - One arbiter; acquire first in the same cycle (see `Use counts and the open of a profile in use`_)
+   * - Two slot requests of one class
+     - Granted in arrival order. A request that cannot be granted waits, and no later request of its class is granted before it
+   * - Slot requests of different classes
+     - Order free between classes
+   * - Slot release and slot request in one cycle
+     - The release is applied first, so the request can use the released slot
+   * - Two events of one context
+     - Processed in arrival order at the recovery sequencer. A context has at most one read and one decode outstanding
+   * - Staging reads of several decoders and a flash data write to one bank
+     - Per-bank round-robin among the decoders, with the flash write served first. A beat that loses waits (``fd_tready_o`` low)
+   * - Column map fetches of several decoders
+     - Round-robin, one fetch at a time
+   * - Payloads of several decoders to the AXI master
+     - Round-robin per payload; a payload is never interleaved with another
+   * - Completions from finished jobs and rejected descriptors
+     - Round-robin between the two sources
+
+Units
+-----
+
+Each unit connects to its neighbours with valid-ready streams whose outputs are
+registered. The port lists of the units are in their RTL. This section states
+what each stream carries and promises.
+
+Intake (``ks_intake``)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The intake owns the host context free list (``HOST_CTX`` contexts, numbered from
+0) and the member context free list (``MEMBER_CTX`` contexts, numbered from
+``HOST_CTX``). It holds for each context the descriptor's tag, destination and
+profile. It validates each descriptor, acquires the profile through the profile
+unit, takes a context and sends a ``job_t`` to the recovery sequencer. A
+rejected descriptor becomes a ``desc_reject_t`` to the post-decode check and an
+error log entry. ``desc_ready_o`` is low while ``CONTROL.ENABLE`` is clear or no
+host context is free. A ``ctx_release_t`` from the recovery sequencer returns a
+context to its free list and releases its profile use. The post-decode check
+reads a context's tag and destination through a lookup port with one cycle of
+latency.
+
+Profile and LLR tables (``ks_profile``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The profile unit holds the geometry, the circulant list in load order, a column
+map, a valid bit, a use count and a load generation for each profile, and the
+LLR table. It performs the register accesses of the profile window and the LLR
+table forwarded by the register file. The acquire port answers each request with
+``acquire_rsp_t`` (valid profile, its generation and geometry) a fixed number of
+cycles later, in order, and raises the use count on success. The release port
+lowers it.
+
+A decoder fetches a column map with a request naming the profile. The answer is
+``nb`` ``colmap_beat_t`` beats, one per block column in column order, the last
+flagged. Each beat carries the geometry and the generation of the profile, and
+the column's circulants in block-row order. Entries of a column past its degree
+are zero.
+
+Staging (``ks_staging``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Staging holds ``NUM_SLOTS`` plane slots of up to 152 rows of 256 bits in eight
+single-port banks. Row r of the slot that holds bit-plane b of a read lies in
+bank (r + b) mod 8, at bank address slot x 19 + r / 8. A hard read uses one slot
+as bit-plane 0.
+
+Slots are reserved by a ``slot_req_t`` from the recovery sequencer, a whole read
+at once, in one of three classes. Normal reads use only unreserved slots.
+Recovery and member reads may use their own reserve (``SLOT_RESERVE``) and then
+unreserved slots. A request that cannot be granted waits in its class's queue.
+Staging answers each request with an ``StgGrant`` event carrying the slots.
+From the grant on, staging takes beats for the context's read with that
+sequence number, writes them at the context's write pointer and counts the
+zeros of each plane over its first ``cw_bits`` bits. When the read ends it sends
+``StgReadDone`` with the status (OK, wrong length, flash error) and the zero
+count of plane 0.
+
+A slot is owned from its grant until a decoder frees it after loading it, or
+until the recovery sequencer releases the context's slots. A release of a
+context whose read has not ended abandons the read: its slots are freed, its
+later beats are dropped, and ``StgDrained`` is sent when the read ends.
+
+A decoder reads a slot row with a ``stg_read_t`` request. The row's data returns
+exactly ``StgReadLatency`` cycles after the request is accepted, and the decoder
+must take it.
+
+Recovery sequencer (``ks_recovery``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The recovery sequencer keeps the state of every context and processes its events
+(new job, slot grant, read done, drained, decode result, verdict, read timeout)
+through one pipeline, at one event every two cycles or better. It requests
+slots, issues flash reads from per-die queues, dispatches frames to the hard
+decoders, asks staging to release slots on paths that end a read without a
+decoder load, sends a ``finish_t`` for every job to the post-decode check and
+releases contexts to the intake. Every output that an event can produce is
+queued in a queue that cannot overflow, so no event waits inside the pipeline.
+
+Hard decoder (``ks_hard_dec``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A hard decoder takes a ``hard_disp_t`` naming the context, the slot, the profile
+and its load generation. It fetches the column map when its copy for the frame
+set differs in profile or generation, loads the plane from the slot, frees the
+slot, decodes, reports a ``hard_result_t`` and, when the frame converged,
+streams the payload as ``payload_beat_t`` beats. The result of a frame is always
+sent before its payload.
+
+The decoding rule below is exact. Let y be the channel word (the plane) and x
+the current word, with x = y at the start. Let d(c) be the degree of block
+column c (its number of circulants), and T(d) the threshold for degree d from
+``HARD_THRESH0`` and ``HARD_THRESH1``, taken when the frame starts. A relaxation
+count R starts at 0 for each frame.
+
+1. Compute S = H x. If S is zero, the frame converges with 0 iterations.
+2. For iteration t = 1, 2 and so on, decide every bit from the x and S at the
+   start of the iteration. For bit n = c x Z + j, let u(n) be the number of
+   circulants (r, c, s) of column c for which S[r x Z + ((j - s) mod Z)] is 1,
+   and let E(n) = u(n) + (x[n] XOR y[n]). Bit n flips when d(c) > 0 and
+   E(n) >= max(T(d(c)) - R, 1).
+3. Apply every flip of the iteration to x at once and recompute S = H x.
+4. If no bit flipped in iteration t, R becomes min(R + 1, 15).
+5. If S is zero, the frame converges with t iterations. Otherwise, if t equals
+   the iteration limit, the frame fails with t iterations. Otherwise the next
+   iteration starts.
+
+An iteration limit of 0 reports a frame with a nonzero initial syndrome as
+failed with 0 iterations.
+
+.. list-table:: ``hard_result_t``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``converged``
+     - 1 when the final S is zero
+   * - ``iterations``
+     - t at the end
+   * - ``corrected``
+     - Number of bits n < N where the final x differs from y, whether or not the frame converged
+   * - ``initial_weight``
+     - Weight of H y
+   * - ``final_weight``
+     - Weight of the final S, which is 0 when converged
+
+The payload is bits 0 to K - 1 of the final x, sent as ceil(K / 256) beats of
+``payload_beat_t`` with ``bytes`` = K / 8 on every beat and ``last`` on the
+final beat.
+
+Post-decode check (``ks_postdec``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The post-decode check takes whole payloads from the decoders, one payload at a
+time, computes the CRC over the payload and checks it against the payload's own
+CRC field while the AXI master writes the payload. After the payload's last
+write response it sends a ``verdict_t`` to the recovery sequencer. It turns
+each ``finish_t`` into a completion, reading the context's tag through the
+intake's lookup port before it accepts the ``finish_t``, and turns each
+``desc_reject_t`` into a DESC_ERROR completion.
+
+Register file (``ks_regs``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register file is the APB4 slave. It holds the settings (``cfg_t``), shows
+the status (``status_t``), forwards the profile and LLR accesses to the profile
+unit, keeps the error log and drives ``irq_o``.
