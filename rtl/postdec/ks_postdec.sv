@@ -1,5 +1,7 @@
 // Post-decode check and completion writer
 
+`include "ks_assert.svh"
+
 module ks_postdec
   import ks_pkg::*;
 #(
@@ -56,4 +58,227 @@ module ks_postdec
     output logic err_valid_o,
     output err_t err_o
 );
+
+  localparam int unsigned MaxPayloads = 8;
+  localparam int unsigned MaxBursts = 16;
+  localparam int unsigned CplDepth = 8;
+  localparam int unsigned SrcW = NUM_SRC > 1 ? $clog2(NUM_SRC) : 1;
+  localparam int unsigned BeatCountW = PayloadBytesW - 4;
+  localparam int unsigned ByteOffW = $clog2(BeatBytes);
+
+  // Issue INCR bursts of 32-byte beats, bufferable and modifiable
+  localparam logic [2:0] AxiSize = 3'd5;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCache = 4'b0011;
+
+  logic head_lookup_valid;
+  ctx_t head_lookup_ctx;
+  logic head_lookup_gnt;
+  logic head_rsp_valid;
+  logic cpl_lookup_valid;
+  ctx_t cpl_lookup_ctx;
+  logic cpl_lookup_gnt;
+  logic cpl_rsp_valid;
+
+  logic [NUM_SRC-1:0] src_done;
+  logic retire;
+  logic rec_valid;
+  logic rec_ready;
+  logic [SrcW-1:0] rec_src;
+  ctx_t rec_ctx;
+  logic [AddrW-1:0] rec_dest;
+  logic [ByteOffW-1:0] rec_tail;
+  logic [BeatCountW-1:0] rec_beats;
+  logic burst_valid;
+  logic burst_ready;
+  ctx_t burst_ctx;
+  logic burst_last;
+  logic crc_valid;
+  logic crc_ok;
+
+  // Share the info port between destination and tag lookups, round robin
+  logic prefer_cpl_q;
+  logic info_req_q;
+  ctx_t info_ctx_q;
+  logic info_for_cpl_q;
+  logic rsp_valid_q;
+  logic rsp_for_cpl_q;
+
+  assign head_lookup_gnt = head_lookup_valid && (!cpl_lookup_valid || !prefer_cpl_q);
+  assign cpl_lookup_gnt  = cpl_lookup_valid && !head_lookup_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_cpl_q <= 1'b0;
+      info_req_q <= 1'b0;
+      info_for_cpl_q <= 1'b0;
+      rsp_valid_q <= 1'b0;
+      rsp_for_cpl_q <= 1'b0;
+    end else begin
+      if (head_lookup_gnt) prefer_cpl_q <= 1'b1;
+      if (cpl_lookup_gnt) prefer_cpl_q <= 1'b0;
+      info_req_q <= head_lookup_gnt || cpl_lookup_gnt;
+      info_for_cpl_q <= cpl_lookup_gnt;
+      rsp_valid_q <= info_req_q;
+      rsp_for_cpl_q <= info_for_cpl_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_lookup_gnt || cpl_lookup_gnt) begin
+      info_ctx_q <= head_lookup_gnt ? head_lookup_ctx : cpl_lookup_ctx;
+    end
+  end
+
+  assign info_req_o = info_req_q;
+  assign info_ctx_o = info_ctx_q;
+  assign head_rsp_valid = rsp_valid_q && !rsp_for_cpl_q;
+  assign cpl_rsp_valid = rsp_valid_q && rsp_for_cpl_q;
+
+  ks_postdec_head #(
+      .NUM_SRC     (NUM_SRC),
+      .MAX_PAYLOADS(MaxPayloads)
+  ) u_head (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pay_valid_i       (pay_valid_i),
+      .pay_i             (pay_i),
+      .src_done_i        (src_done),
+      .retire_i          (retire),
+      .lookup_valid_o    (head_lookup_valid),
+      .lookup_ctx_o      (head_lookup_ctx),
+      .lookup_gnt_i      (head_lookup_gnt),
+      .lookup_rsp_valid_i(head_rsp_valid),
+      .lookup_rsp_dest_i (info_i.dest),
+      .rec_valid_o       (rec_valid),
+      .rec_ready_i       (rec_ready),
+      .rec_src_o         (rec_src),
+      .rec_ctx_o         (rec_ctx),
+      .rec_dest_o        (rec_dest),
+      .rec_tail_o        (rec_tail),
+      .rec_beats_o       (rec_beats)
+  );
+
+  ks_postdec_write #(
+      .NUM_SRC(NUM_SRC)
+  ) u_write (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pay_valid_i  (pay_valid_i),
+      .pay_ready_o  (pay_ready_o),
+      .pay_i        (pay_i),
+      .src_done_o   (src_done),
+      .rec_valid_i  (rec_valid),
+      .rec_ready_o  (rec_ready),
+      .rec_src_i    (rec_src),
+      .rec_ctx_i    (rec_ctx),
+      .rec_dest_i   (rec_dest),
+      .rec_tail_i   (rec_tail),
+      .rec_beats_i  (rec_beats),
+      .awaddr_o     (awaddr_o),
+      .awlen_o      (awlen_o),
+      .awvalid_o    (awvalid_o),
+      .awready_i    (awready_i),
+      .wdata_o      (wdata_o),
+      .wstrb_o      (wstrb_o),
+      .wlast_o      (wlast_o),
+      .wvalid_o     (wvalid_o),
+      .wready_i     (wready_i),
+      .burst_valid_o(burst_valid),
+      .burst_ready_i(burst_ready),
+      .burst_ctx_o  (burst_ctx),
+      .burst_last_o (burst_last),
+      .crc_valid_o  (crc_valid),
+      .crc_ok_o     (crc_ok)
+  );
+
+  assign awid_o    = '0;
+  assign awsize_o  = AxiSize;
+  assign awburst_o = AxiBurstIncr;
+  assign awcache_o = AxiCache;
+  assign awprot_o  = '0;
+
+  ks_postdec_resp #(
+      .MAX_BURSTS  (MaxBursts),
+      .MAX_PAYLOADS(MaxPayloads)
+  ) u_resp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .burst_valid_i(burst_valid),
+      .burst_ready_o(burst_ready),
+      .burst_ctx_i  (burst_ctx),
+      .burst_last_i (burst_last),
+      .crc_valid_i  (crc_valid),
+      .crc_ok_i     (crc_ok),
+      .bid_i        (bid_i),
+      .bresp_i      (bresp_i),
+      .bvalid_i     (bvalid_i),
+      .bready_o     (bready_o),
+      .verd_valid_o (verd_valid_o),
+      .verd_ready_i (verd_ready_i),
+      .verd_o       (verd_o),
+      .retire_o     (retire),
+      .err_valid_o  (err_valid_o),
+      .err_o        (err_o)
+  );
+
+  ks_postdec_cpl #(
+      .DEPTH(CplDepth)
+  ) u_cpl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .fin_valid_i       (fin_valid_i),
+      .fin_ready_o       (fin_ready_o),
+      .fin_i             (fin_i),
+      .rej_valid_i       (rej_valid_i),
+      .rej_ready_o       (rej_ready_o),
+      .rej_i             (rej_i),
+      .lookup_valid_o    (cpl_lookup_valid),
+      .lookup_ctx_o      (cpl_lookup_ctx),
+      .lookup_gnt_i      (cpl_lookup_gnt),
+      .lookup_rsp_valid_i(cpl_rsp_valid),
+      .lookup_rsp_tag_i  (info_i.tag),
+      .cpl_valid_o       (cpl_valid_o),
+      .cpl_ready_i       (cpl_ready_i),
+      .cpl_o             (cpl_o)
+  );
+
+  `KS_ASSERT_INIT(g_src_check, NUM_SRC >= 1)
+
+  // Check the info port sharing
+  `KS_ASSERT(lookup_one_gnt_a, !(head_lookup_gnt && cpl_lookup_gnt))
+  `KS_ASSERT(info_known_a, info_req_o |-> !$isunknown(info_ctx_o))
+  `KS_ASSERT_KNOWN(info_req_known_a, info_req_o)
+
+`ifndef SYNTHESIS
+  // Count bursts accepted on AW and not yet answered
+  int unsigned aw_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_open_q <= 0;
+    end else begin
+      aw_open_q <= aw_open_q + 32'(awvalid_o && awready_i) - 32'(bvalid_i && bready_o);
+    end
+  end
+
+  `KS_ASSERT(resp_after_aw_a, bvalid_i && bready_o |-> aw_open_q != 0)
+
+  // Check the unit stays quiet in reset, once a clock edge has applied it. The
+  // counter starts at zero from time zero because a reset held from there gives
+  // the flops no reset event before the first edge.
+  int unsigned reset_edges;
+  logic outputs_active;
+
+  initial reset_edges = 0;
+
+  always @(posedge clk_i) begin
+    reset_edges <= rst_ni ? 0 : reset_edges + 1;
+  end
+
+  assign outputs_active = awvalid_o || wvalid_o || bready_o || cpl_valid_o || verd_valid_o;
+
+  `KS_ASSERT_CLK(quiet_in_reset_a, !rst_ni && reset_edges != 0 |-> !outputs_active, clk_i, 1'b1)
+`endif
+
 endmodule
