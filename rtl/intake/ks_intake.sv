@@ -1,5 +1,7 @@
 // Job intake and context table
 
+`include "ks_assert.svh"
+
 module ks_intake
   import ks_pkg::*;
 #(
@@ -51,4 +53,454 @@ module ks_intake
     output logic          err_valid_o,
     output err_t          err_o
 );
+
+  localparam int unsigned NumCtx = HOST_CTX + MEMBER_CTX;
+  localparam int unsigned CtxIdxW = $clog2(NumCtx);
+  localparam int unsigned HostIdxW = $clog2(HOST_CTX);
+  localparam int unsigned HostCountW = $clog2(HOST_CTX + 1);
+  localparam int unsigned MemberIdxW = MEMBER_CTX > 1 ? $clog2(MEMBER_CTX) : 1;
+
+  // Descriptors between acceptance and decision
+  localparam int unsigned InFlight = 4;
+  localparam int unsigned InFlightW = $clog2(InFlight + 1);
+  localparam int unsigned AlignBits = $clog2(BeatBytes);
+
+  typedef struct packed {
+    desc_t desc;
+    desc_cause_e cause;
+  } pending_t;
+
+  // Acceptance
+  logic desc_ready_d, desc_ready_q;
+  logic desc_fire;
+  logic [InFlightW-1:0] in_flight_d, in_flight_q;
+  logic [HostCountW-1:0] host_free_d, host_free_q;
+  desc_cause_e static_cause;
+  logic [DieW:0] stripe_last_die;
+
+  // Queues between acceptance and decision
+  pending_t pending_in;
+  pending_t pending_head;
+  logic pending_valid;
+  logic pending_in_ready;
+  logic acq_in_ready;
+  acquire_rsp_t rsp_head;
+  logic rsp_valid;
+  logic rsp_in_ready;
+  logic [InFlightW-1:0] pending_count;
+  logic [InFlightW-1:0] acquire_count;
+  logic [InFlightW-1:0] answer_count;
+
+  // Decision
+  desc_cause_e cause;
+  logic accept;
+  logic need_release;
+  logic decide;
+  logic alloc;
+  ctx_t alloc_ctx;
+  ctx_info_t info_wdata;
+
+  // Outputs
+  logic job_valid_q;
+  job_t job_q;
+  logic rej_valid_q;
+  desc_reject_t rej_q;
+  logic err_valid_q;
+  err_t err_q;
+  logic prel_valid_q;
+  profile_t prel_profile_q;
+  logic prel_free;
+
+  // Host free list
+  logic [HostCountW-1:0] next_new_q;
+  logic use_new;
+  logic recycle_push;
+  logic recycle_in_ready;
+  logic recycle_valid;
+  logic [HostIdxW-1:0] recycle_head;
+  logic recycle_pop;
+  logic [HostCountW-1:0] recycle_count;
+
+  // Member free list
+  logic [MEMBER_CTX-1:0] member_free_d, member_free_q;
+  logic member_gnt_q;
+  ctx_t member_ctx_q;
+  logic member_alloc;
+  logic [MemberIdxW-1:0] member_idx;
+
+  // Context release
+  logic crel_ready_d, crel_ready_q;
+  logic crel_fire;
+  logic crel_host;
+  logic crel_pending_q;
+  logic crel_done;
+  profile_t crel_profile;
+  logic [HostCountW-1:0] host_ctx_used_q;
+
+  // Check the static fields in the order of the error table
+  assign stripe_last_die = (DieW + 1)'(desc_i.stripe_first_die) +
+      (DieW + 1)'(desc_i.stripe_width) - 1'b1;
+
+  always_comb begin
+    static_cause = DescOk;
+    if (32'(desc_i.die) >= NUM_DIES) begin
+      static_cause = DescBadDie;
+    end else if (desc_i.dest[AlignBits-1:0] != '0) begin
+      static_cause = DescBadAlign;
+    end else if (desc_i.stripe_width != '0 &&
+                 (desc_i.stripe_width == 1 || 32'(desc_i.stripe_width) > MaxStripe ||
+                  StripeWidthW'(desc_i.member_index) >= desc_i.stripe_width ||
+                  32'(stripe_last_die) >= NUM_DIES)) begin
+      static_cause = DescBadStripe;
+    end
+  end
+
+  // Accept while a context is kept for every descriptor in flight
+  assign desc_fire = desc_valid_i && desc_ready_q;
+  assign in_flight_d = in_flight_q + InFlightW'(desc_fire) - InFlightW'(decide);
+  assign host_free_d = host_free_q - HostCountW'(alloc) + HostCountW'(crel_fire && crel_host);
+  assign desc_ready_d = enable_i && in_flight_d < InFlightW'(InFlight) &&
+      host_free_d > HostCountW'(in_flight_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_ready_q <= 1'b0;
+      in_flight_q <= '0;
+      host_free_q <= HostCountW'(HOST_CTX);
+      host_ctx_used_q <= '0;
+    end else begin
+      desc_ready_q <= desc_ready_d;
+      in_flight_q <= in_flight_d;
+      host_free_q <= host_free_d;
+      host_ctx_used_q <= HostCountW'(HOST_CTX) - host_free_d;
+    end
+  end
+
+  assign pending_in = '{desc: desc_i, cause: static_cause};
+
+  // Hold the descriptor until its acquire answers
+  ks_fifo #(
+      .WIDTH($bits(pending_t)),
+      .DEPTH(InFlight)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (desc_fire),
+      .in_ready_o (pending_in_ready),
+      .in_data_i  (pending_in),
+      .out_valid_o(pending_valid),
+      .out_ready_i(decide),
+      .out_data_o (pending_head),
+      .count_o    (pending_count)
+  );
+
+  // Send the acquires in acceptance order
+  ks_fifo #(
+      .WIDTH(ProfileW),
+      .DEPTH(InFlight)
+  ) u_acquire (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (desc_fire),
+      .in_ready_o (acq_in_ready),
+      .in_data_i  (desc_i.profile),
+      .out_valid_o(acq_valid_o),
+      .out_ready_i(acq_ready_i),
+      .out_data_o (acq_profile_o),
+      .count_o    (acquire_count)
+  );
+
+  // Keep the answers, which come without backpressure
+  ks_fifo #(
+      .WIDTH($bits(acquire_rsp_t)),
+      .DEPTH(InFlight)
+  ) u_answer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (acq_rsp_valid_i),
+      .in_ready_o (rsp_in_ready),
+      .in_data_i  (acq_rsp_i),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(decide),
+      .out_data_o (rsp_head),
+      .count_o    (answer_count)
+  );
+
+  // Decide the oldest descriptor once its answer is back
+  assign cause = rsp_head.ok ? pending_head.cause : DescBadProfile;
+  assign accept = cause == DescOk;
+  assign need_release = rsp_head.ok && !accept;
+  assign prel_free = (!prel_valid_q || prel_ready_i) && !crel_pending_q;
+  assign use_new = next_new_q != HostCountW'(HOST_CTX);
+
+  always_comb begin
+    decide = 1'b0;
+    if (pending_valid && rsp_valid) begin
+      if (accept) begin
+        decide = (!job_valid_q || job_ready_i) && (use_new || recycle_valid);
+      end else begin
+        decide = (!rej_valid_q || rej_ready_i) && (!need_release || prel_free);
+      end
+    end
+  end
+
+  // Take never-used contexts first, then recycled ones
+  assign alloc = decide && accept;
+  assign recycle_pop = alloc && !use_new;
+  assign alloc_ctx = use_new ? ctx_t'(next_new_q) : ctx_t'(recycle_head);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_new_q <= '0;
+    end else if (alloc && use_new) begin
+      next_new_q <= next_new_q + 1'b1;
+    end
+  end
+
+  // Register the job, the rejection and its log entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_valid_q <= 1'b0;
+      rej_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_q <= '{code: ErrNone, info: '0};
+    end else begin
+      if (alloc) begin
+        job_valid_q <= 1'b1;
+      end else if (job_ready_i) begin
+        job_valid_q <= 1'b0;
+      end
+      if (decide && !accept) begin
+        rej_valid_q <= 1'b1;
+      end else if (rej_ready_i) begin
+        rej_valid_q <= 1'b0;
+      end
+      err_valid_q <= decide && !accept;
+      if (decide && !accept) begin
+        err_q <= '{code: ErrDescriptor, info: ErrInfoW'({cause, pending_head.desc.tag})};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      job_q <= '{
+          ctx: alloc_ctx,
+          die: pending_head.desc.die,
+          row: pending_head.desc.row,
+          cw_index: pending_head.desc.cw_index,
+          page_type: pending_head.desc.page_type,
+          profile: pending_head.desc.profile,
+          gen: rsp_head.gen,
+          geom: rsp_head.geom,
+          bucket: pending_head.desc.bucket,
+          offsets: pending_head.desc.offsets,
+          stripe_width: pending_head.desc.stripe_width,
+          member_index: pending_head.desc.member_index,
+          stripe_first_die: pending_head.desc.stripe_first_die
+      };
+    end
+    if (decide && !accept) begin
+      rej_q <= '{tag: pending_head.desc.tag, cause: cause};
+    end
+  end
+
+  // Store the tag and destination for the lookup port, whose context number
+  // is wider than the table in the client build
+  logic unused_info_ctx;
+  assign unused_info_ctx = ^info_ctx_i;
+  assign info_wdata = '{tag: pending_head.desc.tag, dest: pending_head.desc.dest};
+
+  ks_ram_1r1w #(
+      .WIDTH($bits(ctx_info_t)),
+      .DEPTH(NumCtx)
+  ) u_info (
+      .clk_i  (clk_i),
+      .we_i   (alloc),
+      .waddr_i(CtxIdxW'(alloc_ctx)),
+      .wdata_i(info_wdata),
+      .re_i   (info_req_i),
+      .raddr_i(CtxIdxW'(info_ctx_i)),
+      .rdata_o(info_o)
+  );
+
+  // Store the profile of each host context for its release
+  ks_ram_1r1w #(
+      .WIDTH(ProfileW),
+      .DEPTH(HOST_CTX)
+  ) u_profile (
+      .clk_i  (clk_i),
+      .we_i   (alloc),
+      .waddr_i(HostIdxW'(alloc_ctx)),
+      .wdata_i(pending_head.desc.profile),
+      .re_i   (crel_fire && crel_host),
+      .raddr_i(HostIdxW'(crel_i.ctx)),
+      .rdata_o(crel_profile)
+  );
+
+  // Take released contexts back. A host context also returns its profile use.
+  assign crel_fire = crel_valid_i && crel_ready_q;
+  assign crel_host = 32'(crel_i.ctx) < HOST_CTX;
+  assign crel_done = crel_pending_q && (!prel_valid_q || prel_ready_i);
+  assign crel_ready_d = !(crel_fire && crel_host) && !(crel_pending_q && !crel_done);
+  assign recycle_push = crel_fire && crel_host;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crel_ready_q   <= 1'b0;
+      crel_pending_q <= 1'b0;
+    end else begin
+      crel_ready_q <= crel_ready_d;
+      if (crel_fire && crel_host) begin
+        crel_pending_q <= 1'b1;
+      end else if (crel_done) begin
+        crel_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  ks_fifo #(
+      .WIDTH  (HostIdxW),
+      .DEPTH  (HOST_CTX),
+      .USE_RAM(1'b1)
+  ) u_recycle (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (recycle_push),
+      .in_ready_o (recycle_in_ready),
+      .in_data_i  (HostIdxW'(crel_i.ctx)),
+      .out_valid_o(recycle_valid),
+      .out_ready_i(recycle_pop),
+      .out_data_o (recycle_head),
+      .count_o    (recycle_count)
+  );
+
+  // Release profile uses, the context release first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prel_valid_q <= 1'b0;
+    end else if (crel_done || (decide && need_release)) begin
+      prel_valid_q <= 1'b1;
+    end else if (prel_ready_i) begin
+      prel_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crel_done) begin
+      prel_profile_q <= crel_profile;
+    end else if (decide && need_release) begin
+      prel_profile_q <= pending_head.desc.profile;
+    end
+  end
+
+  // Grant a member context one cycle after the request. The request is ignored
+  // in the grant cycle, so a requester that drops it on seeing the grant gets
+  // exactly one context.
+  always_comb begin
+    member_idx = '0;
+    for (int i = MEMBER_CTX - 1; i >= 0; i--) begin
+      if (member_free_q[i]) begin
+        member_idx = MemberIdxW'(i);
+      end
+    end
+  end
+
+  assign member_alloc = member_req_i && !member_gnt_q && member_free_q != '0;
+
+  always_comb begin
+    member_free_d = member_free_q;
+    if (member_alloc) begin
+      member_free_d[member_idx] = 1'b0;
+    end
+    if (crel_fire && !crel_host) begin
+      member_free_d[MemberIdxW'(32'(crel_i.ctx)-HOST_CTX)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_free_q <= '1;
+      member_gnt_q  <= 1'b0;
+    end else begin
+      member_free_q <= member_free_d;
+      member_gnt_q  <= member_alloc;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (member_alloc) begin
+      member_ctx_q <= ctx_t'(HOST_CTX + 32'(member_idx));
+    end
+  end
+
+  assign desc_ready_o = desc_ready_q;
+  assign job_valid_o = job_valid_q;
+  assign job_o = job_q;
+  assign rej_valid_o = rej_valid_q;
+  assign rej_o = rej_q;
+  assign prel_valid_o = prel_valid_q;
+  assign prel_profile_o = prel_profile_q;
+  assign crel_ready_o = crel_ready_q;
+  assign member_gnt_o = member_gnt_q;
+  assign member_ctx_o = member_ctx_q;
+  assign host_ctx_used_o = (CtxW + 1)'(host_ctx_used_q);
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Track which contexts are handed out
+  logic [NumCtx-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      if (alloc) begin
+        busy_q[CtxIdxW'(alloc_ctx)] <= 1'b1;
+      end
+      if (member_alloc) begin
+        busy_q[HOST_CTX+32'(member_idx)] <= 1'b1;
+      end
+      if (crel_fire) begin
+        busy_q[CtxIdxW'(crel_i.ctx)] <= 1'b0;
+      end
+    end
+  end
+
+  // Check parameters
+  `KS_ASSERT_INIT(g_host_check, HOST_CTX >= 4 && HOST_CTX <= MaxHostCtx)
+  `KS_ASSERT_INIT(g_member_check, MEMBER_CTX >= 1 && MEMBER_CTX <= MaxMemberCtx)
+  `KS_ASSERT_INIT(g_dies_check, NUM_DIES <= MaxDies)
+
+  // Check context ownership
+  `KS_ASSERT(alloc_free_ctx_a, alloc |-> !busy_q[CtxIdxW'(alloc_ctx)])
+  `KS_ASSERT(member_free_ctx_a, member_alloc |-> !busy_q[HOST_CTX+32'(member_idx)])
+  `KS_ASSERT(crel_busy_ctx_a,
+             crel_fire |-> 32'(crel_i.ctx) < NumCtx && busy_q[CtxIdxW'(crel_i.ctx)])
+  `KS_ASSERT(alloc_has_ctx_a, alloc |-> use_new || recycle_valid)
+  `KS_ASSERT(free_count_a, 32'(host_free_q) == HOST_CTX - 32'(next_new_q) + 32'(recycle_count))
+  `KS_ASSERT(free_covers_flight_a, host_free_q >= HostCountW'(in_flight_q))
+  `KS_ASSERT(recycle_no_overflow_a, recycle_push |-> recycle_in_ready)
+  `KS_ASSERT(recycle_no_underflow_a, recycle_pop |-> recycle_valid)
+
+  // Check the queues and the answers
+  `KS_ASSERT(pending_room_a, desc_fire |-> pending_in_ready && acq_in_ready)
+  `KS_ASSERT(answer_room_a, acq_rsp_valid_i |-> rsp_in_ready)
+  `KS_ASSERT(answer_expected_a, rsp_valid |-> pending_valid)
+  `KS_ASSERT(flight_bound_a, 32'(in_flight_q) <= InFlight)
+  `KS_ASSERT(flight_matches_a, pending_count == in_flight_q)
+  `KS_ASSERT(answers_bound_a, 32'(acquire_count) + 32'(answer_count) <= 32'(in_flight_q))
+
+  // Check the handshakes
+  `KS_ASSERT(desc_stable_a, desc_valid_i && !desc_ready_o |=> desc_valid_i && $stable(desc_i))
+  `KS_ASSERT(crel_stable_a, crel_valid_i && !crel_ready_o |=> crel_valid_i && $stable(crel_i))
+  `KS_ASSERT(job_stable_a, job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_o))
+  `KS_ASSERT(rej_stable_a, rej_valid_o && !rej_ready_i |=> rej_valid_o && $stable(rej_o))
+  `KS_ASSERT(prel_stable_a, prel_valid_o && !prel_ready_i |=> prel_valid_o && $stable
+                            (prel_profile_o))
+  `KS_ASSERT(member_pulse_a, member_gnt_o |=> !member_gnt_o)
+  `KS_ASSERT_KNOWN(desc_ready_known_a, desc_ready_o)
+  `KS_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
+  `KS_ASSERT_KNOWN(rej_valid_known_a, rej_valid_o)
+
 endmodule

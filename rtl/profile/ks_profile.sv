@@ -1,5 +1,7 @@
 // Code profiles and LLR table
 
+`include "ks_assert.svh"
+
 module ks_profile
   import ks_pkg::*;
 #(
@@ -35,4 +37,550 @@ module ks_profile
     output logic err_valid_o,
     output err_t err_o
 );
+
+  // Window addresses
+  localparam logic [ApbAddrW-1:0] AddrProfCmd = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrProfGeom = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrProfEntry = 12'h048;
+  localparam logic [ApbAddrW-1:0] AddrProfStatus = 12'h04C;
+  localparam logic [ApbAddrW-1:0] AddrProfValid = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrLlrAddr = 12'h060;
+  localparam logic [ApbAddrW-1:0] AddrLlrData = 12'h064;
+
+  // Table sizes
+  localparam int unsigned UseW = $clog2(MaxCtx + 1);
+  localparam int unsigned EntryCountW = $clog2(MaxEntries + 1);
+  localparam int unsigned MapAddrW = $clog2(NumProfiles * MaxCols);
+  localparam int unsigned ListAddrW = $clog2(NumProfiles * MaxEntries);
+  localparam int unsigned ListW = BlockRowW + BlockColW + ShiftW;
+  localparam int unsigned ZStep = 16;
+  localparam int unsigned MinZ = 32;
+
+  typedef enum logic [1:0] {
+    CmdNone   = 2'd0,
+    CmdOpen   = 2'd1,
+    CmdCommit = 2'd2,
+    CmdAbort  = 2'd3
+  } prof_cmd_e;
+
+  typedef enum logic [2:0] {
+    WinIdle,
+    WinCmd,
+    WinEntry,
+    WinEntryMerge,
+    WinEntryWrite,
+    WinLlr
+  } win_state_e;
+
+  // Profile table
+  logic [NumProfiles-1:0] valid_d, valid_q;
+  gen_t [NumProfiles-1:0] gen_d, gen_q;
+  geom_t [NumProfiles-1:0] geom_d, geom_q;
+  logic [NumProfiles-1:0][UseW-1:0] use_d, use_q;
+  logic [NumProfiles-1:0] in_use;
+
+  // Load state
+  geom_t prof_geom_d, prof_geom_q;
+  logic open_d, open_q;
+  logic failed_d, failed_q;
+  profile_t open_profile_d, open_profile_q;
+  logic [EntryCountW-1:0] entries_d, entries_q;
+  logic have_entry_d, have_entry_q;
+  block_row_t last_row_d, last_row_q;
+  logic [MaxCols-1:0] seen_d, seen_q;
+  geom_t open_geom;
+
+  // Column map clear after an open
+  logic sweep_d, sweep_q;
+  profile_t sweep_profile_d, sweep_profile_q;
+  block_col_t sweep_col_d, sweep_col_q;
+  block_col_t sweep_last_d, sweep_last_q;
+
+  // Register window
+  win_state_e win_d, win_q;
+  reg_req_t req_d, req_q;
+  logic rsp_valid_d, rsp_valid_q;
+  reg_rsp_t rsp_d, rsp_q;
+  logic err_valid_d, err_valid_q;
+  err_t err_d, err_q;
+  colmap_t merge_d, merge_q;
+  logic [MapAddrW-1:0] map_addr_d, map_addr_q;
+
+  // Acquire and release
+  logic acq_ready_q;
+  logic acq_fire;
+  logic acq_ok;
+  logic acq_rsp_valid_q;
+  acquire_rsp_t acq_rsp_q;
+  logic rel_ready_q;
+  logic rel_fire;
+
+  // RAM ports
+  logic map_req;
+  logic map_we;
+  logic [MapAddrW-1:0] map_addr;
+  colmap_t map_wdata;
+  colmap_t map_rdata;
+  logic fetch_req;
+  logic [MapAddrW-1:0] fetch_addr;
+  logic fetch_gnt;
+  logic list_we;
+  logic [ListAddrW-1:0] list_addr;
+  logic [ListW-1:0] list_wdata;
+
+  // LLR table
+  logic llr_req_valid;
+  logic llr_rsp_valid;
+  logic [31:0] llr_rsp_rdata;
+
+  // Fields of the held access
+  prof_cmd_e cmd;
+  profile_t cmd_profile;
+  block_row_t entry_row;
+  block_col_t entry_col;
+  shift_t entry_shift;
+  logic [ErrInfoW-1:0] req_info;
+  logic geom_ok;
+  logic is_cmd_write;
+
+  assign cmd = prof_cmd_e'(req_q.wdata[9:8]);
+  assign cmd_profile = req_q.wdata[ProfileW-1:0];
+  assign entry_row = req_q.wdata[BlockRowW-1:0];
+  assign entry_col = req_q.wdata[8+:BlockColW];
+  assign entry_shift = req_q.wdata[16+:ShiftW];
+  assign req_info = req_q.wdata[ErrInfoW-1:0];
+  assign open_geom = geom_q[open_profile_q];
+
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_in_use
+    assign in_use[p] = use_q[p] != '0;
+  end
+
+  // Check the geometry of an open
+  assign geom_ok = prof_geom_q.mb != '0 && 32'(prof_geom_q.mb) <= MaxRows &&
+      prof_geom_q.nb > BlockColW'(prof_geom_q.mb) && 32'(prof_geom_q.nb) <= MaxCols &&
+      32'(prof_geom_q.z) % ZStep == 0 && 32'(prof_geom_q.z) >= MinZ &&
+      32'(prof_geom_q.z) <= MAX_Z;
+
+  // Hold off acquires in the cycle that serves a profile command
+  assign is_cmd_write = reg_req_valid_i && reg_req_i.write && reg_req_i.addr == AddrProfCmd;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_ready_q <= 1'b0;
+      rel_ready_q <= 1'b0;
+    end else begin
+      acq_ready_q <= !is_cmd_write;
+      rel_ready_q <= 1'b1;
+    end
+  end
+
+  assign acq_fire = acq_valid_i && acq_ready_q;
+  assign rel_fire = rel_valid_i && rel_ready_q;
+  assign acq_ok   = valid_q[acq_profile_i];
+
+  // Answer each acquire one cycle after its handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acq_rsp_valid_q <= 1'b0;
+    end else begin
+      acq_rsp_valid_q <= acq_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acq_fire) begin
+      acq_rsp_q <= '{ok: acq_ok, gen: gen_q[acq_profile_i], geom: geom_q[acq_profile_i]};
+    end
+  end
+
+  // Count uses
+  always_comb begin
+    for (int unsigned p = 0; p < NumProfiles; p++) begin
+      use_d[p] = use_q[p];
+      if (acq_fire && acq_ok && acq_profile_i == ProfileW'(p)) begin
+        use_d[p] = use_d[p] + 1'b1;
+      end
+      if (rel_fire && rel_profile_i == ProfileW'(p)) begin
+        use_d[p] = use_d[p] - 1'b1;
+      end
+    end
+  end
+
+  // Serve the register window
+  always_comb begin
+    win_d = win_q;
+    req_d = req_q;
+    rsp_valid_d = 1'b0;
+    rsp_d = '0;
+    err_valid_d = 1'b0;
+    err_d = '{code: ErrNone, info: '0};
+    merge_d = merge_q;
+    map_addr_d = map_addr_q;
+    llr_req_valid = 1'b0;
+
+    valid_d = valid_q;
+    gen_d = gen_q;
+    geom_d = geom_q;
+    prof_geom_d = prof_geom_q;
+    open_d = open_q;
+    failed_d = failed_q;
+    open_profile_d = open_profile_q;
+    entries_d = entries_q;
+    have_entry_d = have_entry_q;
+    last_row_d = last_row_q;
+    seen_d = seen_q;
+    sweep_d = sweep_q;
+    sweep_profile_d = sweep_profile_q;
+    sweep_col_d = sweep_col_q;
+    sweep_last_d = sweep_last_q;
+
+    map_req = 1'b0;
+    map_we = 1'b0;
+    map_addr = map_addr_q;
+    map_wdata = merge_q;
+    list_we = 1'b0;
+    list_addr = ListAddrW'(open_profile_q) * ListAddrW'(MaxEntries) + ListAddrW'(entries_q);
+    list_wdata = {entry_row, entry_col, entry_shift};
+
+    // Clear the column words of a newly opened profile, because the entries
+    // are appended at the degree read back from the RAM
+    if (sweep_q) begin
+      map_req = 1'b1;
+      map_we = 1'b1;
+      map_addr = MapAddrW'(sweep_profile_q) * MapAddrW'(MaxCols) + MapAddrW'(sweep_col_q);
+      map_wdata = '0;
+      sweep_col_d = sweep_col_q + 1'b1;
+      sweep_d = sweep_col_q != sweep_last_q;
+    end
+
+    unique case (win_q)
+      WinIdle: begin
+        if (reg_req_valid_i) begin
+          req_d = reg_req_i;
+          rsp_valid_d = 1'b1;
+          unique case (reg_req_i.addr)
+            AddrProfCmd: begin
+              if (reg_req_i.write) begin
+                rsp_valid_d = 1'b0;
+                win_d = WinCmd;
+              end
+            end
+            AddrProfGeom: begin
+              if (reg_req_i.write) begin
+                prof_geom_d = '{
+                    mb: reg_req_i.wdata[BlockRowW-1:0],
+                    nb: reg_req_i.wdata[8+:BlockColW],
+                    z: reg_req_i.wdata[16+:ZW]
+                };
+              end else begin
+                rsp_d.rdata = {7'b0, prof_geom_q.z, prof_geom_q.nb, 4'b0, prof_geom_q.mb};
+              end
+            end
+            AddrProfEntry: begin
+              if (reg_req_i.write) begin
+                rsp_valid_d = 1'b0;
+                win_d = WinEntry;
+              end
+            end
+            AddrProfStatus: begin
+              rsp_d.error = reg_req_i.write;
+              rsp_d.rdata[ProfileW-1:0] = open_profile_q;
+              rsp_d.rdata[4] = open_q;
+              rsp_d.rdata[5] = failed_q;
+              rsp_d.rdata[16+:EntryCountW] = entries_q;
+            end
+            AddrProfValid: begin
+              rsp_d.error = reg_req_i.write;
+              rsp_d.rdata = {in_use, valid_q};
+            end
+            AddrLlrAddr, AddrLlrData: begin
+              rsp_valid_d = 1'b0;
+              llr_req_valid = 1'b1;
+              win_d = WinLlr;
+            end
+            default: rsp_d.error = 1'b1;
+          endcase
+        end
+      end
+
+      WinCmd: begin
+        win_d = WinIdle;
+        rsp_valid_d = 1'b1;
+        err_valid_d = 1'b1;
+        err_d = '{code: ErrProfileState, info: req_info};
+        rsp_d.error = 1'b1;
+        unique case (cmd)
+          CmdOpen: begin
+            if (in_use[cmd_profile]) begin
+              err_d = '{code: ErrProfileBusy, info: ErrInfoW'(cmd_profile)};
+            end else if (open_q) begin
+              err_d.code = ErrProfileState;
+            end else if (!geom_ok) begin
+              err_d = '{
+                  code: ErrProfileGeometry,
+                  info: {prof_geom_q.z[7:0], prof_geom_q.nb, 4'b0, prof_geom_q.mb}
+              };
+            end else begin
+              // Open the load and start clearing the column map
+              err_valid_d = 1'b0;
+              rsp_d.error = 1'b0;
+              valid_d[cmd_profile] = 1'b0;
+              gen_d[cmd_profile] = gen_q[cmd_profile] + 1'b1;
+              geom_d[cmd_profile] = prof_geom_q;
+              open_d = 1'b1;
+              failed_d = 1'b0;
+              open_profile_d = cmd_profile;
+              entries_d = '0;
+              have_entry_d = 1'b0;
+              last_row_d = '0;
+              sweep_d = 1'b1;
+              sweep_profile_d = cmd_profile;
+              sweep_col_d = '0;
+              sweep_last_d = prof_geom_q.nb - 1'b1;
+            end
+          end
+          CmdCommit: begin
+            if (!open_q || failed_q) begin
+              err_d.code = ErrProfileState;
+            end else if (!have_entry_q || last_row_q != open_geom.mb - 1'b1) begin
+              err_d = '{code: ErrProfileEmptyRow, info: ErrInfoW'(last_row_q)};
+            end else begin
+              err_valid_d = 1'b0;
+              rsp_d.error = 1'b0;
+              valid_d[open_profile_q] = 1'b1;
+              open_d = 1'b0;
+            end
+          end
+          CmdAbort: begin
+            if (open_q) begin
+              err_valid_d = 1'b0;
+              rsp_d.error = 1'b0;
+              open_d = 1'b0;
+              failed_d = 1'b0;
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      WinEntry: begin
+        rsp_valid_d = 1'b1;
+        err_valid_d = 1'b1;
+        err_d = '{code: ErrProfileState, info: req_info};
+        rsp_d.error = 1'b1;
+        win_d = WinIdle;
+        if (!open_q) begin
+          err_d.code = ErrProfileState;
+        end else if (entry_row >= open_geom.mb || entry_col >= open_geom.nb ||
+                     ZW'(entry_shift) >= open_geom.z) begin
+          err_d.code = ErrProfileEntry;
+        end else if (have_entry_q && entry_row < last_row_q) begin
+          err_d.code = ErrProfileOrder;
+        end else if (have_entry_q ? entry_row > last_row_q + 1'b1 : entry_row != '0) begin
+          err_d.code = ErrProfileEmptyRow;
+        end else if (have_entry_q && entry_row == last_row_q && seen_q[entry_col]) begin
+          err_d.code = ErrProfileDuplicate;
+        end else begin
+          // Wait for the clear, then read the column word and store the entry
+          rsp_valid_d = 1'b0;
+          err_valid_d = 1'b0;
+          rsp_d.error = 1'b0;
+          win_d = WinEntry;
+          if (!sweep_q) begin
+            win_d = WinEntryMerge;
+            map_req = 1'b1;
+            map_addr = MapAddrW'(open_profile_q) * MapAddrW'(MaxCols) + MapAddrW'(entry_col);
+            map_addr_d = map_addr;
+            list_we = 1'b1;
+            entries_d = entries_q + 1'b1;
+            have_entry_d = 1'b1;
+            last_row_d = entry_row;
+            if (have_entry_q && entry_row == last_row_q) begin
+              seen_d[entry_col] = 1'b1;
+            end else begin
+              seen_d = '0;
+              seen_d[entry_col] = 1'b1;
+            end
+          end
+        end
+        if (err_valid_d) begin
+          failed_d = 1'b1;
+        end
+      end
+
+      WinEntryMerge: begin
+        // Append the circulant at the column's degree
+        merge_d = map_rdata;
+        merge_d.row[map_rdata.degree] = entry_row;
+        merge_d.shift[map_rdata.degree] = entry_shift;
+        merge_d.degree = map_rdata.degree + 1'b1;
+        win_d = WinEntryWrite;
+      end
+
+      WinEntryWrite: begin
+        map_req = 1'b1;
+        map_we = 1'b1;
+        rsp_valid_d = 1'b1;
+        win_d = WinIdle;
+      end
+
+      WinLlr: begin
+        if (llr_rsp_valid) begin
+          rsp_valid_d = 1'b1;
+          rsp_d.rdata = llr_rsp_rdata;
+          win_d = WinIdle;
+        end
+      end
+
+      default: win_d = WinIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      gen_q <= '0;
+      geom_q <= '0;
+      use_q <= '0;
+      prof_geom_q <= '0;
+      open_q <= 1'b0;
+      failed_q <= 1'b0;
+      open_profile_q <= '0;
+      entries_q <= '0;
+      have_entry_q <= 1'b0;
+      last_row_q <= '0;
+      sweep_q <= 1'b0;
+      win_q <= WinIdle;
+      rsp_valid_q <= 1'b0;
+      rsp_q <= '0;
+      err_valid_q <= 1'b0;
+      err_q <= '{code: ErrNone, info: '0};
+    end else begin
+      valid_q <= valid_d;
+      gen_q <= gen_d;
+      geom_q <= geom_d;
+      use_q <= use_d;
+      prof_geom_q <= prof_geom_d;
+      open_q <= open_d;
+      failed_q <= failed_d;
+      open_profile_q <= open_profile_d;
+      entries_q <= entries_d;
+      have_entry_q <= have_entry_d;
+      last_row_q <= last_row_d;
+      sweep_q <= sweep_d;
+      win_q <= win_d;
+      rsp_valid_q <= rsp_valid_d;
+      rsp_q <= rsp_d;
+      err_valid_q <= err_valid_d;
+      err_q <= err_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_q <= req_d;
+    seen_q <= seen_d;
+    sweep_profile_q <= sweep_profile_d;
+    sweep_col_q <= sweep_col_d;
+    sweep_last_q <= sweep_last_d;
+    merge_q <= merge_d;
+    map_addr_q <= map_addr_d;
+  end
+
+  assign acq_ready_o = acq_ready_q;
+  assign acq_rsp_valid_o = acq_rsp_valid_q;
+  assign acq_rsp_o = acq_rsp_q;
+  assign rel_ready_o = rel_ready_q;
+  assign reg_rsp_valid_o = rsp_valid_q;
+  assign reg_rsp_o = rsp_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // Share the column map port with the load first. A fetch can wait for the
+  // clear after an open, at most 152 cycles.
+  assign fetch_gnt = !map_req;
+
+  ks_profile_fetch #(
+      .NUM_MAP_PORTS(NUM_MAP_PORTS)
+  ) u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .map_req_valid_i  (map_req_valid_i),
+      .map_req_ready_o  (map_req_ready_o),
+      .map_req_profile_i(map_req_profile_i),
+      .map_valid_o      (map_valid_o),
+      .map_ready_i      (map_ready_i),
+      .map_o            (map_o),
+      .valid_i          (valid_q),
+      .gen_i            (gen_q),
+      .geom_i           (geom_q),
+      .ram_req_o        (fetch_req),
+      .ram_addr_o       (fetch_addr),
+      .ram_gnt_i        (fetch_gnt),
+      .ram_rdata_i      (map_rdata)
+  );
+
+  ks_ram_sp #(
+      .WIDTH($bits(colmap_t)),
+      .DEPTH(NumProfiles * MaxCols)
+  ) u_colmap (
+      .clk_i  (clk_i),
+      .req_i  (map_req || fetch_req),
+      .we_i   (map_we),
+      .addr_i (map_req ? map_addr : fetch_addr),
+      .wdata_i(map_wdata),
+      .rdata_o(map_rdata)
+  );
+
+  // The soft decoder will read the circulant list, so nothing reads it yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ListW-1:0] list_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ks_ram_sp #(
+      .WIDTH(ListW),
+      .DEPTH(NumProfiles * MaxEntries)
+  ) u_list (
+      .clk_i  (clk_i),
+      .req_i  (list_we),
+      .we_i   (list_we),
+      .addr_i (list_addr),
+      .wdata_i(list_wdata),
+      .rdata_o(list_rdata)
+  );
+
+  ks_profile_llr u_llr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(llr_req_valid),
+      .req_write_i(reg_req_i.write),
+      .req_data_i (reg_req_i.addr == AddrLlrData),
+      .req_wdata_i(reg_req_i.wdata[11:0]),
+      .rsp_valid_o(llr_rsp_valid),
+      .rsp_rdata_o(llr_rsp_rdata)
+  );
+
+  // Check the window protocol
+  `KS_ASSERT(one_access_a, reg_req_valid_i |-> win_q == WinIdle)
+  `KS_ASSERT(rsp_pulse_a, reg_rsp_valid_o |=> !reg_rsp_valid_o)
+  `KS_ASSERT(err_with_rsp_a, err_valid_o |-> reg_rsp_valid_o && reg_rsp_o.error)
+
+  // Check the arbiter and the use counts
+  `KS_ASSERT(cmd_alone_a, win_q == WinCmd |-> !acq_fire)
+  `KS_ASSERT(acq_ready_reset_a, $rose(rst_ni) |-> !acq_ready_o)
+  `KS_ASSERT(use_no_underflow_a, rel_fire |-> in_use[rel_profile_i])
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_use_check
+    `KS_ASSERT(use_bound_a, 32'(use_q[p]) <= MaxCtx)
+    `KS_ASSERT(use_only_valid_a, in_use[p] |-> valid_q[p])
+  end
+  `KS_ASSERT(acq_stable_a, acq_valid_i && !acq_ready_o |=> acq_valid_i && $stable(acq_profile_i))
+  `KS_ASSERT(rel_stable_a, rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(rel_profile_i))
+
+  // Check the load
+  `KS_ASSERT(open_not_valid_a, open_q |-> !valid_q[open_profile_q])
+  `KS_ASSERT(entries_bound_a, 32'(entries_q) <= MaxEntries)
+  `KS_ASSERT(entry_after_clear_a, list_we |-> !sweep_q)
+  `KS_ASSERT(degree_bound_a, win_q == WinEntryMerge |-> 32'(map_rdata.degree) < MaxRows)
+  `KS_ASSERT_KNOWN(acq_ready_known_a, acq_ready_o)
+  `KS_ASSERT_KNOWN(rsp_valid_known_a, reg_rsp_valid_o)
+
 endmodule

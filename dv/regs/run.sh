@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# Check the register header against the RTL of both builds
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+out=${1:-build/regs}
+mkdir -p "$out"
+
+rtl=(
+  rtl/ks_pkg.sv
+  rtl/lib/ks_ram_sp.sv
+  rtl/lib/ks_rr_arb.sv
+  rtl/regs/ks_regs.sv
+  rtl/profile/ks_profile.sv
+  rtl/profile/ks_profile_fetch.sv
+  rtl/profile/ks_profile_llr.sv
+)
+
+total_pass=0
+total_fail=0
+
+# Add the counts of a log's last result line, or one failure if it has none
+count() {
+  local log=$1 line
+  line=$(grep -E '[0-9]+ passed, [0-9]+ failed' "$log" | tail -n 1)
+  if [[ -z "$line" ]]; then
+    echo "no result line in $log, counted as failed"
+    total_fail=$((total_fail + 1))
+    return
+  fi
+  total_pass=$((total_pass + $(grep -oE '[0-9]+ passed' <<< "$line" | cut -d' ' -f1)))
+  total_fail=$((total_fail + $(grep -oE '[0-9]+ failed' <<< "$line" | cut -d' ' -f1)))
+}
+
+for build in ent cli; do
+  dir=$out/$build
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  echo "== build $build"
+
+  # Take the build parameters from the build's top-level wrapper
+  params=()
+  for name in MAX_Z NUM_HARD_DEC SOFT_LANES HOST_CTX MEMBER_CTX NUM_SLOTS NUM_DIES; do
+    value=$(sed -nE "s/^\s*\.$name\s*\(([0-9]+)\).*/\1/p" "rtl/ks_ldpc_$build.sv" | head -n 1)
+    if [[ -z "$value" ]]; then
+      echo "FAIL cannot find $name in rtl/ks_ldpc_$build.sv"
+      total_fail=$((total_fail + 1))
+      continue 2
+    fi
+    params+=("-G$name=$value")
+  done
+  echo "parameters: ${params[*]}"
+
+  # Check the header and extract its values
+  python3 dv/regs/check_header.py sw/ks_ldpc_regs.h "$build" "$dir/regs_expected.svh" \
+    2>&1 | tee "$dir/header.log"
+  count "$dir/header.log"
+  if [[ ! -s "$dir/regs_expected.svh" ]]; then
+    echo "FAIL no expected values for $build"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+
+  # Build and run the testbench from random initial state
+  echo "building testbench"
+  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
+      -Wno-fatal -Irtl/lib -I"$dir" -Mdir "$dir/obj" -o sim "${params[@]}" \
+      "${rtl[@]}" dv/regs/tb_regs_header.sv --top-module tb_regs_header \
+      > "$dir/build.log" 2>&1; then
+    tail -n 20 "$dir/build.log"
+    echo "FAIL testbench build for $build"
+    total_fail=$((total_fail + 1))
+    continue
+  fi
+  timeout 300 "$dir/obj/sim" +verilator+rand+reset+2 2>&1 | tee "$dir/sim.log"
+  count "$dir/sim.log"
+done
+
+echo "regs_header: $total_pass passed, $total_fail failed"
+[[ $total_fail -eq 0 ]]

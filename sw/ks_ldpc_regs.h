@@ -1,0 +1,235 @@
+/* Kingsnake-LDPC registers */
+
+#ifndef KS_LDPC_REGS_H
+#define KS_LDPC_REGS_H
+
+/*
+ * Offsets are byte addresses in the APB window. Masks are in place, so a
+ * field is (value & MASK) >> SHIFT. A register whose reset value depends on
+ * the build has one value for the enterprise build (_ENT) and one for the
+ * client build (_CLI). Write-only registers read 0.
+ */
+
+/* Identification and capabilities */
+#define KS_LDPC_ID_OFFSET                    0x000u
+#define KS_LDPC_ID_RESET                     0x4B534C44u
+
+#define KS_LDPC_VERSION_OFFSET               0x004u
+#define KS_LDPC_VERSION_RESET                0x00010000u
+#define KS_LDPC_VERSION_MINOR_SHIFT          0u
+#define KS_LDPC_VERSION_MINOR_MASK           0x0000FFFFu
+#define KS_LDPC_VERSION_MAJOR_SHIFT          16u
+#define KS_LDPC_VERSION_MAJOR_MASK           0xFFFF0000u
+
+#define KS_LDPC_CAP0_OFFSET                  0x008u
+#define KS_LDPC_CAP0_RESET_ENT               0x00803100u
+#define KS_LDPC_CAP0_RESET_CLI               0x00201080u
+#define KS_LDPC_CAP0_MAX_Z_SHIFT             0u
+#define KS_LDPC_CAP0_MAX_Z_MASK              0x000001FFu
+#define KS_LDPC_CAP0_NUM_HARD_DEC_SHIFT      12u
+#define KS_LDPC_CAP0_NUM_HARD_DEC_MASK       0x0000F000u
+#define KS_LDPC_CAP0_SOFT_LANES_SHIFT        16u
+#define KS_LDPC_CAP0_SOFT_LANES_MASK         0xFFFF0000u
+
+#define KS_LDPC_CAP1_OFFSET                  0x00Cu
+#define KS_LDPC_CAP1_RESET_ENT               0x01102100u
+#define KS_LDPC_CAP1_RESET_CLI               0x00501040u
+#define KS_LDPC_CAP1_HOST_CTX_SHIFT          0u
+#define KS_LDPC_CAP1_HOST_CTX_MASK           0x000003FFu
+#define KS_LDPC_CAP1_MEMBER_CTX_DIV4_SHIFT   12u
+#define KS_LDPC_CAP1_MEMBER_CTX_DIV4_MASK    0x0000F000u
+#define KS_LDPC_CAP1_NUM_SLOTS_SHIFT         16u
+#define KS_LDPC_CAP1_NUM_SLOTS_MASK          0x03FF0000u
+
+#define KS_LDPC_CAP2_OFFSET                  0x010u
+#define KS_LDPC_CAP2_RESET_ENT               0x00100080u
+#define KS_LDPC_CAP2_RESET_CLI               0x00100020u
+#define KS_LDPC_CAP2_NUM_DIES_SHIFT          0u
+#define KS_LDPC_CAP2_NUM_DIES_MASK           0x000001FFu
+#define KS_LDPC_CAP2_PROFILES_SHIFT          16u
+#define KS_LDPC_CAP2_PROFILES_MASK           0x001F0000u
+
+/* Control and status */
+#define KS_LDPC_CONTROL_OFFSET               0x014u
+#define KS_LDPC_CONTROL_RESET                0x00000001u
+#define KS_LDPC_CONTROL_ENABLE_SHIFT         0u
+#define KS_LDPC_CONTROL_ENABLE_MASK          0x00000001u
+
+#define KS_LDPC_STATUS_OFFSET                0x018u
+#define KS_LDPC_STATUS_RESET                 0x00000000u
+#define KS_LDPC_STATUS_HOST_CTX_USED_SHIFT   0u
+#define KS_LDPC_STATUS_HOST_CTX_USED_MASK    0x000003FFu
+#define KS_LDPC_STATUS_HELD_CTX_SHIFT        16u
+#define KS_LDPC_STATUS_HELD_CTX_MASK         0x03FF0000u
+
+#define KS_LDPC_SLOT_STATUS_OFFSET           0x01Cu
+#define KS_LDPC_SLOT_STATUS_RESET_ENT        0x00000110u
+#define KS_LDPC_SLOT_STATUS_RESET_CLI        0x00000050u
+#define KS_LDPC_SLOT_STATUS_FREE_SHIFT       0u
+#define KS_LDPC_SLOT_STATUS_FREE_MASK        0x000003FFu
+
+/* Interrupts, write one to clear in IRQ_STATUS */
+#define KS_LDPC_IRQ_STATUS_OFFSET            0x020u
+#define KS_LDPC_IRQ_STATUS_RESET             0x00000000u
+#define KS_LDPC_IRQ_ENABLE_OFFSET            0x024u
+#define KS_LDPC_IRQ_ENABLE_RESET             0x00000000u
+#define KS_LDPC_IRQ_LOG_ADDED                0x00000001u
+#define KS_LDPC_IRQ_LOG_OVERFLOW             0x00000002u
+
+/* Profile load window */
+#define KS_LDPC_PROF_CMD_OFFSET              0x040u
+#define KS_LDPC_PROF_CMD_RESET               0x00000000u
+#define KS_LDPC_PROF_CMD_PROFILE_SHIFT       0u
+#define KS_LDPC_PROF_CMD_PROFILE_MASK        0x0000000Fu
+#define KS_LDPC_PROF_CMD_CMD_SHIFT           8u
+#define KS_LDPC_PROF_CMD_CMD_MASK            0x00000300u
+#define KS_LDPC_PROF_CMD_OPEN                1u
+#define KS_LDPC_PROF_CMD_COMMIT              2u
+#define KS_LDPC_PROF_CMD_ABORT               3u
+
+#define KS_LDPC_PROF_GEOM_OFFSET             0x044u
+#define KS_LDPC_PROF_GEOM_RESET              0x00000000u
+#define KS_LDPC_PROF_GEOM_MB_SHIFT           0u
+#define KS_LDPC_PROF_GEOM_MB_MASK            0x0000000Fu
+#define KS_LDPC_PROF_GEOM_NB_SHIFT           8u
+#define KS_LDPC_PROF_GEOM_NB_MASK            0x0000FF00u
+#define KS_LDPC_PROF_GEOM_Z_SHIFT            16u
+#define KS_LDPC_PROF_GEOM_Z_MASK             0x01FF0000u
+
+#define KS_LDPC_PROF_ENTRY_OFFSET            0x048u
+#define KS_LDPC_PROF_ENTRY_RESET             0x00000000u
+#define KS_LDPC_PROF_ENTRY_ROW_SHIFT         0u
+#define KS_LDPC_PROF_ENTRY_ROW_MASK          0x0000000Fu
+#define KS_LDPC_PROF_ENTRY_COL_SHIFT         8u
+#define KS_LDPC_PROF_ENTRY_COL_MASK          0x0000FF00u
+#define KS_LDPC_PROF_ENTRY_SHIFT_SHIFT       16u
+#define KS_LDPC_PROF_ENTRY_SHIFT_MASK        0x00FF0000u
+
+#define KS_LDPC_PROF_STATUS_OFFSET           0x04Cu
+#define KS_LDPC_PROF_STATUS_RESET            0x00000000u
+#define KS_LDPC_PROF_STATUS_PROFILE_SHIFT    0u
+#define KS_LDPC_PROF_STATUS_PROFILE_MASK     0x0000000Fu
+#define KS_LDPC_PROF_STATUS_OPEN_SHIFT       4u
+#define KS_LDPC_PROF_STATUS_OPEN_MASK        0x00000010u
+#define KS_LDPC_PROF_STATUS_FAILED_SHIFT     5u
+#define KS_LDPC_PROF_STATUS_FAILED_MASK      0x00000020u
+#define KS_LDPC_PROF_STATUS_ENTRIES_SHIFT    16u
+#define KS_LDPC_PROF_STATUS_ENTRIES_MASK     0x07FF0000u
+
+#define KS_LDPC_PROF_VALID_OFFSET            0x050u
+#define KS_LDPC_PROF_VALID_RESET             0x00000000u
+#define KS_LDPC_PROF_VALID_VALID_SHIFT       0u
+#define KS_LDPC_PROF_VALID_VALID_MASK        0x0000FFFFu
+#define KS_LDPC_PROF_VALID_IN_USE_SHIFT      16u
+#define KS_LDPC_PROF_VALID_IN_USE_MASK       0xFFFF0000u
+
+/* LLR table, index {profile, page type, bucket, seven strobes, soft index} */
+#define KS_LDPC_LLR_ADDR_OFFSET              0x060u
+#define KS_LDPC_LLR_ADDR_RESET               0x00000000u
+#define KS_LDPC_LLR_ADDR_SOFT_INDEX_SHIFT    0u
+#define KS_LDPC_LLR_ADDR_SOFT_INDEX_MASK     0x00000007u
+#define KS_LDPC_LLR_ADDR_SEVEN_SHIFT         3u
+#define KS_LDPC_LLR_ADDR_SEVEN_MASK          0x00000008u
+#define KS_LDPC_LLR_ADDR_BUCKET_SHIFT        4u
+#define KS_LDPC_LLR_ADDR_BUCKET_MASK         0x00000030u
+#define KS_LDPC_LLR_ADDR_PAGE_TYPE_SHIFT     6u
+#define KS_LDPC_LLR_ADDR_PAGE_TYPE_MASK      0x000000C0u
+#define KS_LDPC_LLR_ADDR_PROFILE_SHIFT       8u
+#define KS_LDPC_LLR_ADDR_PROFILE_MASK        0x00000F00u
+
+#define KS_LDPC_LLR_DATA_OFFSET              0x064u
+#define KS_LDPC_LLR_DATA_RESET               0x00000000u
+#define KS_LDPC_LLR_DATA_VALUE_SHIFT         0u
+#define KS_LDPC_LLR_DATA_VALUE_MASK          0x0000001Fu
+
+/* Hard decoder and read settings */
+#define KS_LDPC_HARD_CTRL_OFFSET             0x080u
+#define KS_LDPC_HARD_CTRL_RESET              0x00000010u
+#define KS_LDPC_HARD_CTRL_MAX_ITER_SHIFT     0u
+#define KS_LDPC_HARD_CTRL_MAX_ITER_MASK      0x000000FFu
+
+/* Threshold of degree d is at bits 4(d - 1) of HARD_THRESH0 for d = 1 to 8
+ * and at bits 4(d - 9) of HARD_THRESH1 for d = 9 to 12 */
+#define KS_LDPC_HARD_THRESH0_OFFSET          0x084u
+#define KS_LDPC_HARD_THRESH0_RESET           0x87654322u
+#define KS_LDPC_HARD_THRESH1_OFFSET          0x088u
+#define KS_LDPC_HARD_THRESH1_RESET           0x0000CBA9u
+#define KS_LDPC_HARD_THRESH_FIELD_MASK       0xFu
+
+#define KS_LDPC_ERASED_THRESH_OFFSET         0x090u
+#define KS_LDPC_ERASED_THRESH_RESET          0x00000100u
+#define KS_LDPC_ERASED_THRESH_ZEROS_SHIFT    0u
+#define KS_LDPC_ERASED_THRESH_ZEROS_MASK     0x0000FFFFu
+
+#define KS_LDPC_READ_TIMEOUT_OFFSET          0x094u
+#define KS_LDPC_READ_TIMEOUT_RESET           0x000003E8u
+#define KS_LDPC_READ_TIMEOUT_UNITS_SHIFT     0u
+#define KS_LDPC_READ_TIMEOUT_UNITS_MASK      0x00FFFFFFu
+
+#define KS_LDPC_SLOT_RESERVE_OFFSET          0x098u
+#define KS_LDPC_SLOT_RESERVE_RESET           0x00080008u
+#define KS_LDPC_SLOT_RESERVE_RECOVERY_SHIFT  0u
+#define KS_LDPC_SLOT_RESERVE_RECOVERY_MASK   0x000001FFu
+#define KS_LDPC_SLOT_RESERVE_MEMBER_SHIFT    16u
+#define KS_LDPC_SLOT_RESERVE_MEMBER_MASK     0x01FF0000u
+
+/* Error log, a read of ERRLOG_DATA removes the entry */
+#define KS_LDPC_ERRLOG_DATA_OFFSET           0x200u
+#define KS_LDPC_ERRLOG_DATA_RESET            0x00000000u
+#define KS_LDPC_ERRLOG_DATA_CODE_SHIFT       0u
+#define KS_LDPC_ERRLOG_DATA_CODE_MASK        0x000000FFu
+#define KS_LDPC_ERRLOG_DATA_INFO_SHIFT       8u
+#define KS_LDPC_ERRLOG_DATA_INFO_MASK        0xFFFFFF00u
+
+#define KS_LDPC_ERRLOG_STATUS_OFFSET         0x204u
+#define KS_LDPC_ERRLOG_STATUS_RESET          0x00000000u
+#define KS_LDPC_ERRLOG_STATUS_HELD_SHIFT     0u
+#define KS_LDPC_ERRLOG_STATUS_HELD_MASK      0x0000003Fu
+#define KS_LDPC_ERRLOG_STATUS_LOST_SHIFT     16u
+#define KS_LDPC_ERRLOG_STATUS_LOST_MASK      0xFFFF0000u
+
+#define KS_LDPC_ERRLOG_DEPTH                 32u
+
+/* Error log codes */
+#define KS_LDPC_ERR_STALE_BEAT               0x01u
+#define KS_LDPC_ERR_UNEXPECTED_BEAT          0x02u
+#define KS_LDPC_ERR_PLANE_LENGTH             0x03u
+#define KS_LDPC_ERR_FLASH_RESPONSE           0x04u
+#define KS_LDPC_ERR_READ_TIMEOUT             0x05u
+#define KS_LDPC_ERR_WRITE_RESPONSE           0x06u
+#define KS_LDPC_ERR_DESCRIPTOR               0x07u
+#define KS_LDPC_ERR_PROFILE_BUSY             0x10u
+#define KS_LDPC_ERR_PROFILE_GEOMETRY         0x11u
+#define KS_LDPC_ERR_PROFILE_ENTRY            0x12u
+#define KS_LDPC_ERR_PROFILE_DUPLICATE        0x13u
+#define KS_LDPC_ERR_PROFILE_ORDER            0x14u
+#define KS_LDPC_ERR_PROFILE_EMPTY_ROW        0x15u
+#define KS_LDPC_ERR_PROFILE_STATE            0x16u
+#define KS_LDPC_ERR_APB_UNMAPPED             0x20u
+#define KS_LDPC_ERR_APB_READ_ONLY            0x21u
+
+/* Causes of a DESC_ERROR, bits 18:16 of the ErrDescriptor info */
+#define KS_LDPC_DESC_CAUSE_PROFILE           1u
+#define KS_LDPC_DESC_CAUSE_DIE               2u
+#define KS_LDPC_DESC_CAUSE_ALIGN             3u
+#define KS_LDPC_DESC_CAUSE_STRIPE            4u
+
+/* Completion status */
+#define KS_LDPC_CPL_STATUS_OK                0u
+#define KS_LDPC_CPL_STATUS_ERASED            1u
+#define KS_LDPC_CPL_STATUS_UNCORRECTABLE     2u
+#define KS_LDPC_CPL_STATUS_DESC_ERROR        3u
+#define KS_LDPC_CPL_STATUS_FLASH_ERROR       4u
+#define KS_LDPC_CPL_STATUS_WRITE_ERROR       5u
+
+/* Recovery step of a completion */
+#define KS_LDPC_CPL_STEP_FIRST_READ          0u
+#define KS_LDPC_CPL_STEP_HISTORY             1u
+#define KS_LDPC_CPL_STEP_RETRY               2u
+#define KS_LDPC_CPL_STEP_VALLEY              3u
+#define KS_LDPC_CPL_STEP_SOFT_READ           4u
+#define KS_LDPC_CPL_STEP_SOFT_DECODE         5u
+#define KS_LDPC_CPL_STEP_STRIPE              6u
+#define KS_LDPC_CPL_STEP_NONE                7u
+
+#endif /* KS_LDPC_REGS_H */
