@@ -304,7 +304,8 @@ error flag. The planes of one read arrive in plane order, and the beats of a
 plane in order. Beats of different reads may interleave at any beat.
 
 A failing read is answered with one error beat, a beat with the error flag and
-``fd_tlast_i`` set, whose data is ignored. No beat of that read follows it.
+``fd_tlast_i`` set, whose data and plane index are ignored. A beat with the
+error flag ends the read even without ``fd_tlast_i``. No beat of that read follows it.
 Beats of the read sent before the error beat are kept until the read ends.
 
 A plane whose ``fd_tlast_i`` arrives before beat ``plane_beats`` - 1, or that
@@ -380,6 +381,16 @@ failed (``ErrProfileState``) or when the last entry's row is not ``mb`` - 1
 is open, ABORT closes the load and leaves the profile not valid. A failed load
 stays open until ABORT.
 
+Further rules of the load window:
+
+* An entry written to a failed load is still checked, and only a refused entry
+  sets the failed state.
+* COMMIT and ABORT ignore the profile field. A ``PROF_CMD`` with command 0, and
+  an ABORT or COMMIT with no load open, are refused with ``ErrProfileState``.
+* A COMMIT with no entries is refused with ``ErrProfileEmptyRow`` and info 0.
+* After COMMIT or ABORT, ``PROF_STATUS`` keeps the profile number and entry
+  count of the last load. OPEN and ABORT clear the failed bit.
+
 A block column with no circulant is allowed. Its bits are never checked and
 never flipped.
 
@@ -416,7 +427,8 @@ writes the whole register. ``pprot_i`` is ignored. The slave answers every
 access with ``pready_o`` after at least one wait state. An access to an address
 not listed here, or to a register marked "not built", ends with PSLVERR and
 logs ``ErrApbUnmapped``. A write to a read-only register ends with PSLVERR
-and logs ``ErrApbReadOnly``.
+and logs ``ErrApbReadOnly``. An address that is not a multiple of four is
+unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -670,8 +682,9 @@ UNCORRECTABLE in this release, because the escalation steps are not built yet.
 The AXI master writes a payload in INCR bursts of at most 16 beats that never
 cross a 4 KiB boundary. Every beat has all strobes set except the last beat of a
 payload that is not a multiple of 32 bytes, whose strobes cover the payload's
-remaining bytes only. It has several bursts outstanding and uses one write ID,
-so responses return in order. Data is written as it is checked, so a failed
+remaining bytes only. It has up to 16 bursts outstanding and uses one write ID,
+so responses return in order. Write data may be sent before its address, as
+AXI4 allows, so the slave must accept W beats ahead of AW. Data is written as it is checked, so a failed
 attempt leaves data in buffer memory. The completion is the only verdict.
 
 A job's context and its profile use are released when its completion has been
@@ -732,6 +745,12 @@ in the block's reset domain. When the block is reset, the channel sequencers
 drop every read of this block that has not been fully returned, and the AXI
 path drops every write burst in flight, so no beat or response issued before a
 reset arrives after it.
+
+A read times out when it has not ended after more than ``READ_TIMEOUT`` whole
+periods of 1,024 cycles from its request handshake. The timeout is detected by
+a sweep over the contexts, so it fires between ``READ_TIMEOUT`` x 1,024 + 1
+and (``READ_TIMEOUT`` + 1) x 1,024 + ``HOST_CTX`` + ``MEMBER_CTX`` + 8 cycles
+after the handshake.
 
 When the read timeout fires, the job ends FLASH_ERROR and its slots are
 released, but its context stays off the free list until the read's last plane
@@ -832,7 +851,13 @@ later beats are dropped, and ``StgDrained`` is sent when the read ends.
 
 A decoder reads a slot row with a ``stg_read_t`` request. The row's data returns
 exactly ``StgReadLatency`` cycles after the request is accepted, and the decoder
-must take it.
+must take it. ``rd_req_ready_o`` depends on the bank that the request names,
+so it is not registered, and the decoder must drive ``rd_req_valid_i`` and
+``rd_req_i`` from flops.
+
+Every granted read is answered by exactly one ``StgReadDone`` or ``StgDrained``.
+When a release meets the last beat of the read in the same cycle, the beat is
+taken first, and ``StgReadDone`` is sent.
 
 Recovery sequencer (``ks_recovery``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -853,8 +878,8 @@ A hard decoder takes a ``hard_disp_t`` naming the context, the slot, the profile
 and its load generation. It fetches the column map when its copy for the frame
 set differs in profile or generation, loads the plane from the slot, frees the
 slot, decodes, reports a ``hard_result_t`` and, when the frame converged,
-streams the payload as ``payload_beat_t`` beats. The result of a frame is always
-sent before its payload.
+streams the payload as ``payload_beat_t`` beats. The handshake of a frame's
+result always completes before the first beat of its payload is offered.
 
 The decoding rule below is exact. Let y be the channel word (the plane) and x
 the current word, with x = y at the start. Let d(c) be the degree of block
@@ -914,3 +939,21 @@ Register file (``ks_regs``)
 The register file is the APB4 slave. It holds the settings (``cfg_t``), shows
 the status (``status_t``), forwards the profile and LLR accesses to the profile
 unit, keeps the error log and drives ``irq_o``.
+
+Soft-bit assembler (``ks_softbit``, not built in this release)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A soft read of S strobes is stored as a soft index per bit, the number of
+strobes that read one, in two bit-planes (S = 3) or three (S = 7). Plane 0 of
+the read writes the index directly. Every later plane reads the index of its
+beat, adds the strobe bit and writes it back three beats later, so a beat reads
+up to three banks and writes them back later.
+
+Reads of different contexts interleave beat by beat and a plane may be only one
+to three beats long, so a beat's reads can meet a pending write-back. The
+assembler compares every strobe beat with its pending write-backs. When a read
+needs a bank that a pending write-back needs in the same cycle, the input
+stalls (``fd_tready_o`` low) for that cycle. When a read is of the same slot and
+row as a pending write-back, the input stalls until the write-back has landed,
+so no strobe count is lost. The strobe count S and the LLR entries for S are
+taken from the read, not from the current register values.

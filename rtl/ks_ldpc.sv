@@ -248,9 +248,12 @@ module ks_ldpc
       .crel_valid_i   (crel_valid),
       .crel_ready_o   (crel_ready),
       .crel_i         (crel),
+      // Member contexts are taken only by stripe rebuild, which is not built
+      /* verilator lint_off PINCONNECTEMPTY */
       .member_req_i   (1'b0),
       .member_gnt_o   (),
       .member_ctx_o   (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .info_req_i     (info_req),
       .info_ctx_i     (info_ctx),
       .info_o         (info),
