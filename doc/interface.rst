@@ -823,7 +823,10 @@ A decoder fetches a column map with a request naming the profile. The answer is
 ``nb`` ``colmap_beat_t`` beats, one per block column in column order, the last
 flagged. Each beat carries the geometry and the generation of the profile, and
 the column's circulants in block-row order. Entries of a column past its degree
-are zero.
+are zero. When an OPEN is accepted, the profile unit pulses an invalidate
+naming the profile, and every decoder drops its column-map copies of that
+profile. A copy is then never taken for a later load of the profile, even when
+the 8-bit load generation has wrapped to the copy's value.
 
 Staging (``ks_staging``)
 ~~~~~~~~~~~~~~~~~~~~~~~~

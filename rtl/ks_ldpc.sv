@@ -104,6 +104,8 @@ module ks_ldpc
   profile_t [NUM_HARD_DEC-1:0] map_req_profile;
   logic [NUM_HARD_DEC-1:0] map_valid, map_ready;
   colmap_beat_t [NUM_HARD_DEC-1:0] map_beat;
+  logic inval_valid;
+  profile_t inval_profile;
 
   // Intake to recovery, post-decode check
   logic job_valid, job_ready;
@@ -216,6 +218,8 @@ module ks_ldpc
       .map_valid_o      (map_valid),
       .map_ready_i      (map_ready),
       .map_o            (map_beat),
+      .inval_valid_o    (inval_valid),
+      .inval_profile_o  (inval_profile),
       .err_valid_o      (err_valid[2]),
       .err_o            (err[2])
   );
@@ -358,6 +362,8 @@ module ks_ldpc
         .map_req_valid_o  (map_req_valid[d]),
         .map_req_ready_i  (map_req_ready[d]),
         .map_req_profile_o(map_req_profile[d]),
+        .inval_valid_i    (inval_valid),
+        .inval_profile_i  (inval_profile),
         .map_valid_i      (map_valid[d]),
         .map_ready_o      (map_ready[d]),
         .map_i            (map_beat[d]),

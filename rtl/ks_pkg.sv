@@ -34,7 +34,7 @@ package ks_pkg;
   localparam int unsigned OffsetW = 8;
   localparam int unsigned StripeWidthW = 6;
   localparam int unsigned MemberW = 5;
-  localparam int unsigned SlotW = 9;
+  localparam int unsigned SlotW = $clog2(MaxSlots);
   localparam int unsigned BeatIndexW = 8;
   localparam int unsigned PlaneIndexW = 3;
   localparam int unsigned StrobeW = 3;

@@ -61,6 +61,8 @@ module tb_hard_dec #(
 
   logic map_req_valid;
   logic map_req_ready;
+  logic inval_valid;
+  profile_t inval_profile;
   profile_t map_req_profile;
   logic map_valid;
   logic map_ready;
@@ -97,6 +99,8 @@ module tb_hard_dec #(
       .map_req_valid_o  (map_req_valid),
       .map_req_ready_i  (map_req_ready),
       .map_req_profile_o(map_req_profile),
+      .inval_valid_i    (inval_valid),
+      .inval_profile_i  (inval_profile),
       .map_valid_i      (map_valid),
       .map_ready_o      (map_ready),
       .map_i            (map_beat),
@@ -547,6 +551,12 @@ module tb_hard_dec #(
     table_prof[num] = profiles[name];
     table_name[num] = name;
     table_gen[num]  = gen;
+
+    // Pulse the invalidate that the profile unit sends on an accepted open
+    inval_profile = profile_t'(num);
+    inval_valid   = 1'b1;
+    @(negedge clk);
+    inval_valid = 1'b0;
   endtask
 
   task automatic set_settings(int unsigned limit, ref_thresh_t t);
@@ -814,6 +824,15 @@ module tb_hard_dec #(
       drain(800000);
     end
 
+    // Reload another matrix under the same number and generation, as after a
+    // generation wrap, so only the invalidate can force the refetch
+    load_profile(3, "z32", 8'd50);
+    for (int unsigned n = 0; n < 4; n++) send(3, n, 2);
+    drain(400000);
+    load_profile(3, "z32_b", 8'd50);
+    for (int unsigned n = 0; n < 4; n++) send(3, n, 2);
+    drain(400000);
+
     // Reload with another geometry under the same number
     load_profile(3, "mixed_z64", 8'd7);
     for (int unsigned n = 0; n < 4; n++) send(3, n, 3);
@@ -979,6 +998,8 @@ module tb_hard_dec #(
         "mixed_z64"
     };
     passed = 0;
+    inval_valid = 1'b0;
+    inval_profile = '0;
     failed = 0;
     cycle = 0;
     frame_count = 0;

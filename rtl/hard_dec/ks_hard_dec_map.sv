@@ -27,6 +27,8 @@ module ks_hard_dec_map
     output logic         map_req_valid_o,
     input  logic         map_req_ready_i,
     output profile_t     map_req_profile_o,
+    input  logic         inval_valid_i,
+    input  profile_t     inval_profile_i,
     input  logic         map_valid_i,
     output logic         map_ready_o,
     input  colmap_beat_t map_i,
@@ -146,6 +148,13 @@ module ks_hard_dec_map
         if (we_q) begin
           cols_q <= cols_q + 1'b1;
         end
+        // Drop copies of a profile that is being reloaded
+        for (int s = 0; s < 2; s++) begin
+          if (inval_valid_i && tag_q[s].profile == inval_profile_i) begin
+            tag_q[s].valid <= 1'b0;
+          end
+        end
+
         if (write_last_q) begin
           done_q <= 1'b1;
           tag_q[set_q] <= '{

@@ -10,7 +10,11 @@ module ks_rst_sync #(
     output logic rst_no
 );
 
+  // The released reset is also sampled as data by simulation checks that
+  // outputs stay quiet in reset, which Verilator reports as a mixed use
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release through the flop chain
   always_ff @(posedge clk_i or negedge rst_ni) begin

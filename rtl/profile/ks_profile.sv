@@ -34,6 +34,10 @@ module ks_profile
     input  logic         [NUM_MAP_PORTS-1:0] map_ready_i,
     output colmap_beat_t [NUM_MAP_PORTS-1:0] map_o,
 
+    // Pulse on an accepted OPEN, so decoders drop their copies of the profile
+    output logic     inval_valid_o,
+    output profile_t inval_profile_o,
+
     output logic err_valid_o,
     output err_t err_o
 );
@@ -82,6 +86,8 @@ module ks_profile
   // Load state
   geom_t prof_geom_d, prof_geom_q;
   logic open_d, open_q;
+  logic inval_valid_q;
+  profile_t inval_profile_q;
   logic failed_d, failed_q;
   profile_t open_profile_d, open_profile_q;
   logic [EntryCountW-1:0] entries_d, entries_q;
@@ -455,6 +461,8 @@ module ks_profile
       rsp_q <= '0;
       err_valid_q <= 1'b0;
       err_q <= '{code: ErrNone, info: '0};
+      inval_valid_q <= 1'b0;
+      inval_profile_q <= '0;
     end else begin
       valid_q <= valid_d;
       gen_q <= gen_d;
@@ -473,8 +481,13 @@ module ks_profile
       rsp_q <= rsp_d;
       err_valid_q <= err_valid_d;
       err_q <= err_d;
+      inval_valid_q <= open_d && !open_q;
+      inval_profile_q <= open_profile_d;
     end
   end
+
+  assign inval_valid_o   = inval_valid_q;
+  assign inval_profile_o = inval_profile_q;
 
   always_ff @(posedge clk_i) begin
     req_q <= req_d;

@@ -1,0 +1,39 @@
++incdir+rtl/lib
+rtl/ks_pkg.sv
+rtl/lib/ks_ram_sp.sv
+rtl/lib/ks_ram_1r1w.sv
+rtl/lib/ks_rst_sync.sv
+rtl/lib/ks_fifo.sv
+rtl/lib/ks_reg_slice.sv
+rtl/lib/ks_rr_arb.sv
+rtl/lib/ks_cshift.sv
+rtl/lib/ks_popcount.sv
+rtl/lib/ks_crc32.sv
+rtl/regs/ks_regs.sv
+rtl/profile/ks_profile_fetch.sv
+rtl/profile/ks_profile_llr.sv
+rtl/profile/ks_profile.sv
+rtl/intake/ks_intake.sv
+rtl/staging/ks_staging_banks.sv
+rtl/staging/ks_staging_ctx.sv
+rtl/staging/ks_staging_input.sv
+rtl/staging/ks_staging_pool.sv
+rtl/staging/ks_staging.sv
+rtl/recovery/ks_recovery_core.sv
+rtl/recovery/ks_recovery_issue.sv
+rtl/recovery/ks_recovery_timer.sv
+rtl/recovery/ks_recovery.sv
+rtl/hard_dec/ks_hard_dec_core.sv
+rtl/hard_dec/ks_hard_dec_load.sv
+rtl/hard_dec/ks_hard_dec_map.sv
+rtl/hard_dec/ks_hard_dec_set.sv
+rtl/hard_dec/ks_hard_dec_unload.sv
+rtl/hard_dec/ks_hard_dec_weight.sv
+rtl/hard_dec/ks_hard_dec.sv
+rtl/postdec/ks_postdec_cpl.sv
+rtl/postdec/ks_postdec_head.sv
+rtl/postdec/ks_postdec_resp.sv
+rtl/postdec/ks_postdec_write.sv
+rtl/postdec/ks_postdec.sv
+rtl/ks_ldpc.sv
+rtl/ks_ldpc_ent.sv
