@@ -21,7 +21,7 @@ Where the covering test does not exist yet, the row says so.
      - With more jobs than free slots, a job that cannot get a slot blocks the sequencer pipeline, and the read-done events behind it never run, so no slot is freed.
      - high
      - Staging queues unmet reservations in order per class and answers with a grant event later. No event waits inside the sequencer pipeline.
-     - TEST_SLOTS
+     - Top-level ``slot_pressure``
    * - 2
      - With two recovery places per die, jobs waiting for the stripe unit hold both places of a die while a member of the active stripe on that die needs one.
      - high
@@ -31,27 +31,27 @@ Where the covering test does not exist yet, the row says so.
      - A decoder with one column map keyed by profile number decodes a frame against the wrong matrix when a Z = 32 frame loads during a Z = 256 decode, or after a reload under the same number.
      - high
      - One column map copy and one syndrome bank per frame set, each copy tagged with profile and load generation and refetched on a mismatch.
-     - TEST_HD_MIXED, TEST_HD_RELOAD, TEST_MIXED_Z
+     - Hard decoder ``mixed`` and ``reload``, top-level ``mixed_z`` and ``reload``
    * - 4
      - An erased page, a flash error or a discarded read is never loaded by a decoder, so its slot stays owned and the pool drains.
      - high
      - Every path that ends a read without a decoder load releases its slots.
-     - TEST_DRAIN
+     - Top-level ``erased_run``
    * - 5
      - Reserving member contexts out of 256 leaves the host fewer than 256 jobs in flight.
      - medium
      - 256 host contexts plus 8 member contexts (64 plus 4 in the client build).
-     - TEST_INFLIGHT
+     - Top-level ``max_inflight``
    * - 6
      - A read issued before a reset returns after it and fills a new job on the same context, and a write burst cut by reset misaligns a slave that was not reset.
      - high
      - The channel sequencers' read queue and the AXI write path are in the block's reset domain. The read tag carries a sequence number, and beats of any other read are dropped.
-     - TEST_RESET
+     - Top-level ``reset_mid``
    * - 7
      - A short plane ends a soft read as FLASH_ERROR while its later planes still arrive, and they are counted into the next job on the context. A stripe job ends while member reads drain, so its profile can be reopened under live member decodes.
      - high
      - A job with a failed read ends only after every plane or the error beat has arrived, or at the read timeout. Each member context holds its own profile use until it drains.
-     - FLASH_ERROR part: TEST_FLASH_ERR. Soft reads and stripe rebuild are not built yet, and their cases are in the test plan.
+     - FLASH_ERROR part: top-level ``flash_error`` and ``wrong_length``. Soft reads and stripe rebuild are not built yet, and their cases are in the test plan.
    * - 8
      - A seven-strobe soft read is loaded after the strobe count and LLR table were changed for three strobes, so its indices are looked up in the wrong table.
      - medium
@@ -61,12 +61,12 @@ Where the covering test does not exist yet, the row says so.
      - With one channel array and one current-bit array a decoder cannot overlap load and unload with decoding, and reaches only 7.3 GB/s.
      - high
      - Two frame sets of four 152 x 256 arrays and a second syndrome bank per decoder.
-     - TEST_HD_THROUGHPUT, TEST_THROUGHPUT
+     - Hard decoder ``throughput``, top-level ``throughput``
    * - 10
      - 128 slots held through a 75 us tR support 1.62 M frames a second, short of 2.01 M.
      - high
      - 272 slots in the enterprise build and 80 in the client build.
-     - TEST_THROUGHPUT
+     - Top-level ``throughput``
    * - 11
      - A seven-strobe beat needs three reads and three writes in one bank with four banks, so the input cannot take a beat a cycle beside decoder loads.
      - medium
@@ -81,12 +81,12 @@ Where the covering test does not exist yet, the row says so.
      - A channel that forwards whole planes at NAND bus speed holds the stream for 1,292 cycles a plane and carries only 0.33 M planes a second.
      - medium
      - Planes of different reads interleave beat by beat, and staging keeps a write pointer per context.
-     - TEST_INTERLEAVE
+     - Every top-level test, because the channel model interleaves the beats of all open reads. Soft reads are not built yet
    * - 14
      - A read timeout ends job A and frees its context. Job B takes the context, and A's late plane matches B's read tag, decodes with a valid CRC and completes B with A's data.
      - high
      - The context of a job that ended with a read outstanding stays off the free list until the read's last plane or error beat arrives. ``STATUS`` counts held contexts, and reset clears them. The sequence number also carries on across jobs.
-     - TEST_LATE_PLANE
+     - Top-level ``timeout``
    * - 15
      - A job that names a stripe ends FLASH_ERROR on a flash error or timeout, although the other members could rebuild its payload.
      - high

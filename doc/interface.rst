@@ -291,8 +291,9 @@ Flash read request
      - 8
      - Length of each plane in beats, ceil(``nb`` x Z / 256)
 
-The read sequence number of a context advances by one, modulo 16, with every
-read that the context issues, across jobs. It is cleared only by reset.
+The read sequence number of a context advances by one, modulo 16, before every
+read that the context issues, across jobs. Reset clears it to 0, so the first
+read of a context after reset carries 1.
 
 Flash data
 ~~~~~~~~~~

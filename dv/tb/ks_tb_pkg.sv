@@ -1,0 +1,101 @@
+// Testbench shared state and reporting
+
+package ks_tb_pkg;
+  import ks_pkg::*;
+
+  // Faults the channel model can put on a read
+  typedef enum int {
+    FaultNone,
+    FaultErrorBeat,
+    FaultShortPlane,
+    FaultLongPlane,
+    FaultStaleBeat,
+    FaultWrongPlane
+  } fault_e;
+
+  typedef struct {
+    fault_e kind;
+    int param;
+  } fault_t;
+
+  // Outcome of a read at the channel
+  typedef enum int {
+    ReadPending,
+    ReadComplete,
+    ReadErrorBeat,
+    ReadWrongLength,
+    ReadDropped
+  } read_outcome_e;
+
+  // One read as the channel model serves it
+  class flash_read;
+    int id;
+    flash_req_t req;
+    fault_t fault;
+    longint unsigned issue_cycle;
+    longint unsigned ready_cycle;
+    longint unsigned end_cycle;
+    bit held;
+    int sent;
+    int total;
+    read_outcome_e outcome;
+    beat_t planes[$];
+  endclass
+
+  longint unsigned cycle = 0;
+  int unsigned error_count = 0;
+  int unsigned error_limit = 20;
+  bit verbose = 0;
+
+  // Buffer memory behind the AXI slave, one entry per 32-byte line
+  typedef struct {
+    logic [255:0] data;
+    logic [31:0]  written;
+  } mem_line_t;
+
+  mem_line_t mem[longint unsigned];
+
+  function automatic void mem_write(longint unsigned addr, logic [255:0] data, logic [31:0] strb);
+    longint unsigned line;
+    line = addr >> 5;
+    if (!mem.exists(line)) begin
+      mem[line].data = '0;
+      mem[line].written = '0;
+    end
+    for (int b = 0; b < 32; b++) begin
+      if (strb[b]) begin
+        mem[line].data[8*b+:8] = data[8*b+:8];
+        mem[line].written[b]   = 1'b1;
+      end
+    end
+  endfunction
+
+  // Return one byte and whether it was ever written
+  function automatic bit mem_byte(longint unsigned addr, output logic [7:0] value);
+    longint unsigned line;
+    line  = addr >> 5;
+    value = '0;
+    if (!mem.exists(line)) return 0;
+    value = mem[line].data[8*addr[4:0]+:8];
+    return mem[line].written[addr[4:0]];
+  endfunction
+
+  // Count a check failure and print it
+  function automatic void fail(string msg);
+    error_count++;
+    if (error_count <= error_limit) begin
+      $display("ERROR [cycle %0d] %s", cycle, msg);
+    end else if (error_count == error_limit + 1) begin
+      $display("ERROR [cycle %0d] further errors are counted but not printed", cycle);
+    end
+  endfunction
+
+  function automatic void note(string msg);
+    $display("[cycle %0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void debug(string msg);
+    if (verbose) $display("[cycle %0d] %s", cycle, msg);
+  endfunction
+
+endpackage

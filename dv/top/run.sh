@@ -1,0 +1,129 @@
+#!/usr/bin/env bash
+# Build the top-level testbench for one build and run its tests
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build_dir=${1:?usage: dv/top/run.sh BUILD_DIR ent|cli}
+build=${2:?usage: dv/top/run.sh BUILD_DIR ent|cli}
+parallel=${PARALLEL:-2}
+mkdir -p "$build_dir"
+build_dir=$(cd "$build_dir" && pwd)
+filelist=${FILELIST:-$root/rtl/ks_ldpc_$build.f}
+known_list=$root/dv/top/known_failing.txt
+
+# Test names with their fixed seeds
+tests=(
+  "regs 101"
+  "prof_load 102"
+  "clean 103"
+  "correctable 104"
+  "uncorrectable 105"
+  "mixed_z 106"
+  "z48 107"
+  "desc_error 108"
+  "erased 109"
+  "erased_run 110"
+  "flash_error 111"
+  "wrong_length 112"
+  "stale_beats 113"
+  "write_error 114"
+  "miscorrect 115"
+  "reload 116"
+  "slot_pressure 117"
+  "max_inflight 118"
+  "timeout 119"
+  "reset_mid 120"
+  "random_mix 121"
+)
+
+case $build in
+  ent)
+    define=""
+    tests+=("throughput 131")
+    ;;
+  cli) define="+define+KS_CLIENT" ;;
+  *)
+    echo "unknown build '$build'"
+    echo "0 passed, 1 failed"
+    exit 1
+    ;;
+esac
+
+if [[ ! -f $filelist ]]; then
+  echo "missing file list $filelist"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+
+# Build once
+echo "== building tb_top for the $build build"
+start=$SECONDS
+(
+  cd "$root" &&
+    verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 --timescale 1ps/1ps \
+      -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
+      -f "$filelist" \
+      dv/ref/ks_ref_code_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
+      dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_axi_mem.sv \
+      dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
+      --top-module tb_top -Mdir "$build_dir/obj" -o tb_top
+) >"$build_dir/build.log" 2>&1
+if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
+  tail -n 30 "$build_dir/build.log"
+  echo "build failed, see $build_dir/build.log"
+  echo "0 passed, ${#tests[@]} failed"
+  exit 1
+fi
+echo "== built in $((SECONDS - start)) s"
+
+# Run one test and leave its verdict in a file
+run_one() {
+  local name=$1 seed=$2
+  local log=$build_dir/$name.log
+  local t0=$SECONDS
+  timeout 900 "$build_dir/obj/tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +cases="$root/dv/tests/cases" >"$log" 2>&1
+  local rc=$?
+  local verdict=FAIL
+  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
+    ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
+    verdict=PASS
+  fi
+  echo "$verdict $((SECONDS - t0))" >"$build_dir/$name.verdict"
+  local note
+  note=$(grep -m1 -E "^ERROR|%Error|Assertion failed|watchdog" "$log" || true)
+  echo "  $name: $verdict in $((SECONDS - t0)) s${note:+  ($note)}"
+}
+export -f run_one
+export build_dir root
+
+echo "== running ${#tests[@]} tests, $parallel at a time"
+rm -f "$build_dir"/*.verdict
+printf '%s\n' "${tests[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$0" "$1"'
+
+# Tally, keeping known failures apart
+passed=0
+failed=0
+known=0
+for entry in "${tests[@]}"; do
+  name=${entry%% *}
+  verdict=$(cut -d' ' -f1 "$build_dir/$name.verdict" 2>/dev/null || echo FAIL)
+  listed=0
+  if [[ -f $known_list ]] && grep -qE "^($name|$build:$name)([[:space:]]|$)" "$known_list"; then
+    listed=1
+  fi
+  if [[ $verdict == PASS ]]; then
+    passed=$((passed + 1))
+    [[ $listed -eq 1 ]] && echo "note: $name passes but is listed as known failing"
+  elif [[ $listed -eq 1 ]]; then
+    known=$((known + 1))
+    echo "known failing: $name"
+  else
+    failed=$((failed + 1))
+    echo "failed: $name (log $build_dir/$name.log)"
+  fi
+done
+
+echo "$known known failing"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

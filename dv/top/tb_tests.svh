@@ -1,0 +1,1425 @@
+// Top-level tests
+
+class top_tests extends top_env;
+
+  // Die groups with their noise, all TLC
+  localparam int DiesClean = 0;
+  localparam int DiesMild = 4;
+  localparam int DiesNoisy = 8;
+  localparam int DiesBad = 12;
+  localparam int GroupSize = 4;
+
+  // Profile entry refusal case
+  typedef struct {
+    int n;
+    int row[6];
+    int col[6];
+    int shift[6];
+    err_code_e code;
+  } entry_case_t;
+
+  // Descriptor field case with the cause it must produce
+  typedef struct {
+    int profile;
+    int die;
+    int dest_add;
+    int width;
+    int member;
+    int first_die;
+    desc_cause_e cause;
+  } desc_case_t;
+
+  static function void set_noise();
+    for (int d = 0; d < GroupSize; d++) begin
+      ks_nand_pkg::die_sigma[DiesClean+d] = 2.5;
+      ks_nand_pkg::die_sigma[DiesMild+d]  = 5.0;
+      ks_nand_pkg::die_sigma[DiesNoisy+d] = 6.5;
+      ks_nand_pkg::die_sigma[DiesBad+d]   = 9.0;
+    end
+  endfunction
+
+  static function int group_die(int group);
+    return group + $urandom_range(GroupSize - 1);
+  endfunction
+
+  static function int first_tag();
+    return int'(next_tag);
+  endfunction
+
+  // Check every job of a tag range ended with the given status
+  static function int count_where(int from, int to, status_e status, int min_iter = 0);
+    int n = 0;
+    for (int t = from; t < to; t++) begin
+      if (jobs.exists(
+              t
+          ) && jobs[t].completed && jobs[t].cpl.status == status &&
+              int'(jobs[t].cpl.iterations) >= min_iter) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  static task wait_reads_held(input int unsigned count, input longint unsigned limit = 200_000);
+    longint unsigned start;
+    start = cycle;
+    while (u_chan.held_count() < count) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("chan: %0d of %0d reads held", u_chan.held_count(), count));
+        break;
+      end
+    end
+  endtask
+
+  // Registers, identification, reset values, error log and interrupt
+  static task test_regs();
+    logic [31:0] data;
+    start_block(0);
+
+    // Identification and capabilities
+    reg_expect(RegId, 32'h4B53_4C44, '1, "ID");
+    reg_expect(RegVersion, 32'h0001_0000, '1, "VERSION");
+    reg_expect(RegCap0, {16'(SoftLanes), 4'(NumHardDec), 3'b0, 9'(BuildMaxZ)}, '1, "CAP0");
+    reg_expect(RegCap1, {6'b0, 10'(NumSlots), 4'(MemberCtx / 4), 2'b0, 10'(HostCtx)}, '1, "CAP1");
+    reg_expect(RegCap2, {11'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");
+
+    // Reset values
+    reg_expect(RegControl, 32'h1, '1, "CONTROL");
+    reg_expect(RegStatus, 32'h0, '1, "STATUS");
+    reg_expect(RegSlotStatus, NumSlots, '1, "SLOT_STATUS");
+    reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS");
+    reg_expect(RegIrqEnable, 32'h0, '1, "IRQ_ENABLE");
+    reg_expect(RegProfCmd, 32'h0, '1, "PROF_CMD");
+    reg_expect(RegProfGeom, 32'h0, '1, "PROF_GEOM");
+    reg_expect(RegProfEntry, 32'h0, '1, "PROF_ENTRY");
+    reg_expect(RegProfStatus, 32'h0, '1, "PROF_STATUS");
+    reg_expect(RegProfValid, 32'h0, '1, "PROF_VALID");
+    reg_expect(RegLlrAddr, 32'h0, '1, "LLR_ADDR");
+    reg_expect(RegHardCtrl, 32'h10, '1, "HARD_CTRL");
+    reg_expect(RegHardThresh0, 32'h8765_4322, '1, "HARD_THRESH0");
+    reg_expect(RegHardThresh1, 32'h0000_CBA9, '1, "HARD_THRESH1");
+    reg_expect(RegErasedThresh, 32'h100, '1, "ERASED_THRESH");
+    reg_expect(RegReadTimeout, 32'h3E8, '1, "READ_TIMEOUT");
+    reg_expect(RegSlotReserve, 32'h0008_0008, '1, "SLOT_RESERVE");
+    reg_expect(RegErrlogData, 32'h0, '1, "ERRLOG_DATA");
+    reg_expect(RegErrlogStatus, 32'h0, '1, "ERRLOG_STATUS");
+    require(irq === 1'b0, "irq_o low after reset");
+
+    // Writable fields and reserved bits
+    begin
+      logic [ApbAddrW-1:0] addr[9] = '{
+          RegControl,
+          RegIrqEnable,
+          RegProfGeom,
+          RegHardCtrl,
+          RegHardThresh0,
+          RegHardThresh1,
+          RegErasedThresh,
+          RegReadTimeout,
+          RegSlotReserve
+      };
+      logic [31:0] mask[9] = '{
+          32'h1,
+          32'h3,
+          32'h01FF_FF0F,
+          32'hFF,
+          32'hFFFF_FFFF,
+          32'hFFFF,
+          32'hFFFF,
+          32'hFF_FFFF,
+          32'h01FF_01FF
+      };
+      logic [31:0] reset_value[9] = '{
+          32'h1,
+          32'h0,
+          32'h0,
+          32'h10,
+          32'h8765_4322,
+          32'hCBA9,
+          32'h100,
+          32'h3E8,
+          32'h0008_0008
+      };
+      foreach (addr[i]) begin
+        logic [31:0] pattern;
+        pattern = $urandom();
+        reg_write(addr[i], 32'hFFFF_FFFF);
+        reg_expect(addr[i], mask[i], '1, "all ones");
+        reg_write(addr[i], pattern);
+        reg_expect(addr[i], pattern & mask[i], '1, "pattern");
+        reg_write(addr[i], reset_value[i]);
+      end
+    end
+
+    // LLR table through its address and data pair
+    reg_write(RegLlrAddr, 32'h0000_1005);
+    reg_expect(RegLlrAddr, 32'h5, '1, "LLR_ADDR reserved bits");
+    reg_write(RegLlrData, 32'h0000_0013);
+    reg_write(RegLlrData, 32'hFFFF_FFEA);
+    reg_expect(RegLlrAddr, 32'h7, '1, "LLR_ADDR after two writes");
+    reg_write(RegLlrAddr, 32'h5);
+    reg_expect(RegLlrData, 32'h13, '1, "LLR entry 5");
+    reg_write(RegLlrAddr, 32'h6);
+    reg_expect(RegLlrData, 32'h0A, '1, "LLR entry 6");
+    reg_write(RegLlrAddr, 32'hFFF);
+    reg_write(RegLlrData, 32'h11);
+    reg_write(RegLlrAddr, 32'hFFF);
+    reg_expect(RegLlrData, 32'h11, '1, "LLR entry 4095");
+
+    // Read-only registers refuse writes
+    note("regs: read-only registers");
+    begin
+      logic [ApbAddrW-1:0] ro[10] = '{
+          RegId,
+          RegVersion,
+          RegCap0,
+          RegCap1,
+          RegCap2,
+          RegStatus,
+          RegSlotStatus,
+          RegProfStatus,
+          RegProfValid,
+          RegErrlogStatus
+      };
+      foreach (ro[i]) begin
+        reg_write_refused(ro[i], $urandom(), ErrApbReadOnly, {12'b0, ro[i]}, "read-only write");
+      end
+      reg_expect(RegId, 32'h4B53_4C44, '1, "ID after write");
+      drain_log_all();
+      check_log();
+    end
+
+    // Unmapped and not-built addresses refuse both directions
+    note("regs: unmapped addresses");
+    begin
+      logic [ApbAddrW-1:0] um[14] = '{
+          12'h028,
+          12'h03C,
+          12'h054,
+          12'h068,
+          RegSoftCtrl,
+          12'h09C,
+          12'h0A0,
+          12'h0BC,
+          12'h0C0,
+          12'h100,
+          12'h17C,
+          12'h208,
+          12'h300,
+          12'hFFC
+      };
+      foreach (um[i]) begin
+        bit slverr;
+        apb_op(0, um[i], '0, data, slverr);
+        if (!slverr) fail($sformatf("apb: read of unmapped 0x%03x not refused", um[i]));
+        expect_log(ErrApbUnmapped, {11'b0, 1'b0, um[i]});
+        reg_write_refused(um[i], $urandom(), ErrApbUnmapped, {11'b0, 1'b1, um[i]},
+                          "unmapped write");
+        if (i % 6 == 5) drain_log();
+      end
+      drain_log_all();
+      check_log();
+    end
+
+    // Interrupt from a new log entry
+    note("regs: interrupt");
+    reg_write(RegIrqStatus, 32'h3);
+    reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS after clear");
+    reg_write_refused(RegId, 0, ErrApbReadOnly, {12'b0, RegId}, "read-only write");
+    reg_expect(RegIrqStatus, 32'h1, '1, "IRQ_STATUS after an entry");
+    repeat (4) @(posedge clk);
+    require(irq === 1'b0, "irq_o low while disabled");
+    reg_write(RegIrqEnable, 32'h1);
+    repeat (4) @(posedge clk);
+    require(irq === 1'b1, "irq_o high when enabled");
+    reg_write(RegIrqStatus, 32'h1);
+    repeat (4) @(posedge clk);
+    require(irq === 1'b0, "irq_o low after clear");
+    drain_log_all();
+    check_log();
+
+    // Overflow keeps the oldest 32 entries and counts the rest
+    note("regs: error log overflow");
+    for (int i = 0; i < 35; i++) begin
+      bit slverr;
+      logic [ApbAddrW-1:0] addr;
+      addr = 12'h400 + 12'(4 * i);
+      apb_op(0, addr, '0, data, slverr);
+      if (!slverr) fail($sformatf("apb: read of unmapped 0x%03x not refused", addr));
+      if (i < 32) expect_log(ErrApbUnmapped, {12'b0, addr});
+    end
+    reg_expect(RegErrlogStatus, {16'd3, 16'd32}, '1, "ERRLOG_STATUS when full");
+    reg_expect(RegErrlogStatus, {16'd0, 16'd32}, '1, "ERRLOG_STATUS lost count cleared");
+    reg_expect(RegIrqStatus, 32'h3, '1, "IRQ_STATUS after overflow");
+    reg_write(RegIrqEnable, 32'h2);
+    reg_write(RegIrqStatus, 32'h1);
+    repeat (4) @(posedge clk);
+    require(irq === 1'b1, "irq_o from overflow");
+    reg_write(RegIrqStatus, 32'h2);
+    repeat (4) @(posedge clk);
+    require(irq === 1'b0, "irq_o low after overflow clear");
+    drain_log_all();
+    check_log();
+    reg_expect(RegErrlogData, 32'h0, '1, "ERRLOG_DATA when empty");
+
+    // CONTROL.ENABLE gates descriptors
+    note("regs: CONTROL.ENABLE");
+    reg_write(RegControl, 32'h0);
+    begin
+      desc_t d;
+      int unsigned sent;
+      ref_word_t none[];
+      d = base_desc(9, 0, 0, alloc_dest(64));
+      void'(add_job(d, none));
+      sent = u_desc.sent;
+      u_desc.push(d);
+      repeat (300) @(posedge clk);
+      require(u_desc.sent == sent, "no descriptor taken while CONTROL.ENABLE is clear");
+      require(desc_ready === 1'b0, "desc_ready_o low while CONTROL.ENABLE is clear");
+      reg_write(RegControl, 32'h1);
+      wait_jobs(5000, "enable");
+    end
+    check_idle("regs");
+  endtask
+
+  // Profile load, every refusal and the geometry limits of the build
+  static task test_prof_load();
+    ref_profile  z32_prof;
+    ref_profile  largest;
+    int unsigned bad_geom [$];
+    z32_prof = get_profile("z32");
+    start_block(0);
+
+    // Plain loads
+    load_profile(2, z32_prof);
+    reg_expect(RegProfValid, 32'h0000_0004, '1, "PROF_VALID after a load");
+    reg_expect(RegProfStatus, 32'h0, 32'h10, "PROF_STATUS after commit");
+
+    // Largest geometry of the build
+    largest = new("largest", 12, 152, BuildMaxZ);
+    for (int r = 0; r < 12; r++) begin
+      largest.add_entry(r, r, (7 * r) % BuildMaxZ);
+      largest.add_entry(r, 140 + r, 0);
+      if (r > 0) largest.add_entry(r, 139 + r, 0);
+    end
+    load_profile(3, largest);
+    reg_expect(RegProfValid, 32'h0000_000C, '1, "PROF_VALID after the largest load");
+
+    // Geometry refusals
+    note("prof_load: geometry refusals");
+    bad_geom = '{
+        geom_word(0, 10, 32),
+        geom_word(13, 20, 32),
+        geom_word(4, 4, 32),
+        geom_word(12, 153, 32),
+        geom_word(4, 24, 16),
+        geom_word(4, 24, 40),
+        geom_word(4, 24, 0),
+        geom_word(4, 24, BuildMaxZ + 16),
+        geom_word(4, 24, 2 * BuildMaxZ),
+        geom_word(4, 24, 264)
+    };
+    foreach (bad_geom[i]) begin
+      reg_write(RegProfGeom, bad_geom[i]);
+      reg_write_refused(RegProfCmd, prof_cmd(2, CmdOpen), ErrProfileGeometry, bad_geom[i][23:0],
+                        "open with a bad geometry");
+      reg_expect(RegProfStatus, 32'h0, 32'h10, "PROF_STATUS after a refused open");
+    end
+    reg_expect(RegProfValid, 32'h0000_000C, '1, "PROF_VALID after refused opens");
+    drain_log();
+
+    // Accepted corner geometries, closed with ABORT
+    foreach (bad_geom[i]) bad_geom.delete();
+    bad_geom = '{
+        geom_word(1, 2, 32),
+        geom_word(12, 152, BuildMaxZ),
+        geom_word(3, 40, 48),
+        geom_word(2, 9, BuildMaxZ - 16)
+    };
+    foreach (bad_geom[i]) begin
+      reg_write(RegProfGeom, bad_geom[i]);
+      reg_write(RegProfCmd, prof_cmd(5, CmdOpen));
+      on_prof_open(5);
+      reg_expect(RegProfStatus, 32'h15, 32'h07FF_003F, "PROF_STATUS after open");
+      reg_write(RegProfCmd, prof_cmd(5, CmdAbort));
+      on_prof_abort(5);
+      reg_expect(RegProfStatus, 32'h0, 32'h10, "PROF_STATUS after abort");
+    end
+
+    // State refusals
+    note("prof_load: state refusals");
+    reg_write_refused(RegProfEntry, entry_word(0, 0, 0), ErrProfileState, entry_word(0, 0, 0
+                      ) & 32'hFF_FFFF, "entry with no load open");
+    reg_write(RegProfGeom, geom_word(4, 24, 32));
+    reg_write(RegProfCmd, prof_cmd(4, CmdOpen));
+    on_prof_open(4);
+    reg_write_refused(RegProfCmd, prof_cmd(6, CmdOpen), ErrProfileState, prof_cmd(6, CmdOpen
+                      ) & 32'hFF_FFFF, "open while another load is open");
+    reg_write_refused(RegProfCmd, prof_cmd(4, CmdOpen), ErrProfileState, prof_cmd(4, CmdOpen
+                      ) & 32'hFF_FFFF, "second open of the open profile");
+    reg_expect(RegProfStatus, 32'h14, 32'h3F, "PROF_STATUS with profile 4 open");
+    reg_write(RegProfCmd, prof_cmd(4, CmdAbort));
+    on_prof_abort(4);
+    drain_log();
+
+    // Entry refusals, each in its own load
+    note("prof_load: entry refusals");
+    begin
+      entry_case_t cases[$];
+      entry_case_t c;
+      c = '{1, '{1, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}, ErrProfileEmptyRow};
+      cases.push_back(c);
+      c = '{2, '{0, 0, 0, 0, 0, 0}, '{0, 24, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}, ErrProfileEntry};
+      cases.push_back(c);
+      c = '{5, '{0, 1, 2, 3, 4, 0}, '{0, 1, 2, 3, 4, 0}, '{0, 0, 0, 0, 0, 0}, ErrProfileEntry};
+      cases.push_back(c);
+      c = '{2, '{0, 0, 0, 0, 0, 0}, '{0, 1, 0, 0, 0, 0}, '{0, 32, 0, 0, 0, 0}, ErrProfileEntry};
+      cases.push_back(c);
+      c = '{3, '{0, 1, 0, 0, 0, 0}, '{0, 1, 2, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}, ErrProfileOrder};
+      cases.push_back(c);
+      c = '{2, '{0, 2, 0, 0, 0, 0}, '{0, 1, 0, 0, 0, 0}, '{0, 0, 0, 0, 0, 0}, ErrProfileEmptyRow};
+      cases.push_back(c);
+      c = '{3, '{0, 0, 0, 0, 0, 0}, '{3, 5, 3, 0, 0, 0}, '{0, 1, 9, 0, 0, 0}, ErrProfileDuplicate};
+      cases.push_back(c);
+      c = '{4, '{0, 1, 1, 1, 0, 0}, '{0, 0, 2, 0, 0, 0}, '{0, 0, 0, 4, 0, 0}, ErrProfileDuplicate};
+      cases.push_back(c);
+      foreach (cases[k]) begin
+        reg_write(RegProfGeom, geom_word(4, 24, 32));
+        reg_write(RegProfCmd, prof_cmd(4, CmdOpen));
+        on_prof_open(4);
+        for (int e = 0; e < cases[k].n; e++) begin
+          logic [31:0] w;
+          w = entry_word(cases[k].row[e], cases[k].col[e], cases[k].shift[e]);
+          if (e < cases[k].n - 1) reg_write(RegProfEntry, w);
+          else reg_write_refused(RegProfEntry, w, cases[k].code, w[23:0], "bad entry");
+        end
+        reg_expect(RegProfStatus, 32'h34, 32'h3F, "PROF_STATUS after a refused entry");
+        reg_write_refused(RegProfCmd, prof_cmd(4, CmdCommit), ErrProfileState, prof_cmd(4, CmdCommit
+                          ) & 32'hFF_FFFF, "commit of a failed load");
+        reg_write(RegProfCmd, prof_cmd(4, CmdAbort));
+        on_prof_abort(4);
+        reg_expect(RegProfStatus, 32'h0, 32'h30, "PROF_STATUS after abort");
+        drain_log();
+      end
+    end
+
+    // Commit with the last block row missing
+    reg_write(RegProfGeom, geom_word(4, 24, 32));
+    reg_write(RegProfCmd, prof_cmd(4, CmdOpen));
+    on_prof_open(4);
+    for (int r = 0; r < 3; r++) reg_write(RegProfEntry, entry_word(r, r, r));
+    reg_expect(RegProfStatus, {5'b0, 11'd3, 16'h0014}, 32'h07FF_003F, "PROF_STATUS count");
+    reg_write_refused(RegProfCmd, prof_cmd(4, CmdCommit), ErrProfileEmptyRow, 24'd2,
+                      "commit with an empty last row");
+    reg_write(RegProfCmd, prof_cmd(4, CmdAbort));
+    on_prof_abort(4);
+    reg_expect(RegProfValid, 32'h0000_000C, '1, "PROF_VALID after refused loads");
+    drain_log_all();
+    check_log();
+
+    // Commands without an open load, command 0 and an empty COMMIT
+    note("prof_load: command refusals");
+    reg_write_refused(RegProfCmd, prof_cmd(4, CmdAbort), ErrProfileState, prof_cmd(4, CmdAbort
+                      ) & 32'hFF_FFFF, "abort with no load open");
+    reg_write_refused(RegProfCmd, prof_cmd(4, CmdCommit), ErrProfileState, prof_cmd(4, CmdCommit
+                      ) & 32'hFF_FFFF, "commit with no load open");
+    reg_write_refused(RegProfCmd, prof_cmd(4, 2'd0), ErrProfileState, prof_cmd(4, 2'd0),
+                      "command 0");
+    reg_write(RegProfGeom, geom_word(4, 24, 32));
+    reg_write(RegProfCmd, prof_cmd(4, CmdOpen));
+    on_prof_open(4);
+    reg_write_refused(RegProfCmd, prof_cmd(4, CmdCommit), ErrProfileEmptyRow, 24'd0,
+                      "commit with no entries");
+    reg_write_refused(RegProfCmd, prof_cmd(4, 2'd0), ErrProfileState, prof_cmd(4, 2'd0),
+                      "command 0 with a load open");
+
+    // A failed load still checks entries, and only a refused entry fails it
+    reg_write_refused(RegProfEntry, entry_word(1, 0, 0), ErrProfileEmptyRow, entry_word(1, 0, 0
+                      ) & 32'hFF_FFFF, "first entry not in row 0");
+    reg_write(RegProfEntry, entry_word(0, 0, 0));
+    reg_write_refused(RegProfEntry, entry_word(0, 30, 0), ErrProfileEntry, entry_word(0, 30, 0
+                      ) & 32'hFF_FFFF, "column outside a failed load");
+    reg_expect(RegProfStatus, 32'h34, 32'h3F, "PROF_STATUS of a failed load");
+
+    // ABORT ignores the profile field and clears the failed bit
+    reg_write(RegProfCmd, prof_cmd(9, CmdAbort));
+    on_prof_abort(4);
+    reg_expect(RegProfStatus, 32'h4, 32'h3F, "PROF_STATUS after aborting a failed load");
+
+    // COMMIT ignores the profile field, and PROF_STATUS keeps the last load
+    reg_write(RegProfGeom, geom_word(z32_prof.mb, z32_prof.nb, z32_prof.z));
+    reg_write(RegProfCmd, prof_cmd(4, CmdOpen));
+    on_prof_open(4);
+    foreach (z32_prof.entry_row[e]) begin
+      reg_write(RegProfEntry, entry_word(
+                z32_prof.entry_row[e], z32_prof.entry_col[e], z32_prof.entry_shift[e]));
+    end
+    reg_write(RegProfCmd, prof_cmd(11, CmdCommit));
+    on_prof_commit(4, z32_prof);
+    reg_expect(RegProfStatus, {5'b0, 11'(z32_prof.entry_row.size()), 16'h0004}, 32'h07FF_003F,
+               "PROF_STATUS after commit");
+    reg_expect(RegProfValid, 32'h0000_001C, '1, "PROF_VALID after a commit naming another profile");
+    drain_log_all();
+    check_log();
+
+    // Addresses that are not a multiple of four are unmapped
+    begin
+      logic [31:0] data;
+      bit slverr;
+      apb_op(0, RegProfStatus + 12'h2, '0, data, slverr);
+      if (!slverr) fail("apb: unaligned read not refused");
+      expect_log(ErrApbUnmapped, {11'b0, 1'b0, RegProfStatus + 12'h2});
+      reg_write_refused(RegHardCtrl + 12'h1, 32'h5, ErrApbUnmapped, {
+                        11'b0, 1'b1, RegHardCtrl + 12'h1}, "unaligned write");
+      reg_expect(RegHardCtrl, 32'h10, '1, "HARD_CTRL after an unaligned write");
+    end
+
+    // A descriptor on an open profile is refused, and works after the load
+    note("prof_load: descriptors on an open profile");
+    reg_write(RegProfGeom, geom_word(z32_prof.mb, z32_prof.nb, z32_prof.z));
+    reg_write(RegProfCmd, prof_cmd(2, CmdOpen));
+    on_prof_open(2);
+    reg_expect(RegProfValid, 32'h0000_0018, '1, "PROF_VALID with profile 2 open");
+    void'(submit(2, "z32", 0));
+    void'(submit(6, "z32", 1));
+    void'(submit(4, "z32", 2, DiesClean));
+    wait_jobs(20000, "open profile");
+    reg_write(RegProfCmd, prof_cmd(2, CmdAbort));
+    on_prof_abort(2);
+    load_profile(2, z32_prof);
+    for (int i = 0; i < 4; i++) void'(submit(2, "z32", i, DiesClean));
+    wait_jobs(50000, "reloaded profile");
+    require(count_where(0, 65536, StatusDescError) == 2, "two DESC_ERROR completions");
+    require(count_where(0, 65536, StatusOk) == 5, "five OK completions");
+    check_idle("prof_load");
+  endtask
+
+  // Clean reads decode in zero iterations
+  static task test_clean();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 24; i++) begin
+      void'(submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesClean)));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk) == 24, "24 OK completions");
+    for (int t = from; t < first_tag(); t++) begin
+      if (jobs[t].completed && jobs[t].cpl.iterations != 0) begin
+        fail($sformatf("clean: tag 0x%04x took %0d iterations", t, jobs[t].cpl.iterations));
+      end
+    end
+    check_idle("clean");
+  endtask
+
+  // Reads with errors that the hard decoder corrects, under several settings
+  static task test_correctable();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 30; i++) begin
+      if (i % 3 == 0) void'(submit(1, "z32", i, group_die(DiesNoisy)));
+      else void'(submit(0, big_name, i, group_die(DiesMild)));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk, 1) >= 12,
+            "at least 12 OK completions after iterations");
+
+    // Retention drift read at the descriptor's offsets and at offsets that follow the drift
+    note("correctable: drifted pages");
+    from = first_tag();
+    for (int i = 0; i < 8; i++) begin
+      desc_t d;
+      d = submit(i % 2, i % 2 ? "z32" : big_name, 80 + i, group_die(DiesClean), 3, 0);
+      d.offsets = i < 4 ? '0 : ks_nand_pkg::tracking_offsets(d.die, d.page_type, 3);
+      jobs[int'(d.tag)].desc = d;
+      u_desc.push(d);
+    end
+    wait_jobs();
+    for (int t = from + 4; t < from + 8; t++) begin
+      if (jobs[t].cpl.status != StatusOk || jobs[t].cpl.iterations > 1) begin
+        fail($sformatf(
+             "correctable: tag 0x%04x read with tracking offsets ended %0d after %0d iterations",
+             t,
+             jobs[t].cpl.status,
+             jobs[t].cpl.iterations
+             ));
+      end
+    end
+
+    // Fewer iterations and stricter thresholds
+    reg_write(RegHardCtrl, 32'h3);
+    reg_write(RegHardThresh0, 32'h8765_4333);
+    from = first_tag();
+    for (int i = 0; i < 12; i++) void'(submit(0, big_name, 40 + i, group_die(DiesMild)));
+    wait_jobs();
+
+    // Relaxed thresholds and a long limit
+    reg_write(RegHardCtrl, 32'h40);
+    reg_write(RegHardThresh0, 32'h8765_4321);
+    reg_write(RegHardThresh1, 32'h0000_9999);
+    for (int i = 0; i < 8; i++) void'(submit(1, "z32", 60 + i, group_die(DiesNoisy)));
+    wait_jobs();
+
+    // An iteration limit of zero fails every frame with errors
+    reg_write(RegHardCtrl, 32'h0);
+    from = first_tag();
+    for (int i = 0; i < 6; i++) void'(submit(0, big_name, 70 + i, group_die(DiesMild)));
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusUncorrectable) >= 3,
+            "frames with errors fail at an iteration limit of zero");
+    reg_write(RegHardCtrl, 32'h10);
+    reg_write(RegHardThresh0, 32'h8765_4322);
+    reg_write(RegHardThresh1, 32'h0000_CBA9);
+    check_idle("correctable");
+  endtask
+
+  // Reads with too many errors complete UNCORRECTABLE with nothing written
+  static task test_uncorrectable();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 16; i++) begin
+      void'(submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesBad)));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusUncorrectable, 1) >= 8,
+            "at least 8 UNCORRECTABLE completions");
+    check_idle("uncorrectable");
+  endtask
+
+  // Small and large lifting factors interleaved on every decoder
+  static task test_mixed_z();
+    string names[5];
+    int from;
+    set_noise();
+    start_block();
+    names = '{big_name, "z32", "dense_z32", "z48", "mixed_z64"};
+    for (int p = 2; p < 5; p++) load_profile(p, get_profile(names[p]));
+
+    // The dense profile has 448 codeword bits, so lower the erased threshold below N / 2
+    reg_write(RegErasedThresh, 32'h20);
+    from = first_tag();
+    for (int i = 0; i < 60; i++) begin
+      int p;
+      p = (i % 4 == 3) ? 2 + (i / 4) % 3 : i % 2;
+      void'(submit(p, names[p], i, group_die(p == 0 ? DiesMild : DiesNoisy)));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk, 1) >= 20, "20 corrected frames");
+    reg_write(RegErasedThresh, 32'h100);
+    check_idle("mixed_z");
+  endtask
+
+  // A lifting factor of 48 with a partial last payload beat and plane padding
+  static task test_z48();
+    ref_profile p;
+    ref_cw_set set;
+    int from;
+    set_noise();
+    start_block(0);
+    p   = get_profile("z48");
+    set = get_codewords("z48");
+    load_profile(3, p);
+    from = first_tag();
+    for (int i = 0; i < 16; i++) begin
+      void'(submit(3, "z48", i, group_die(i % 2 ? DiesNoisy : DiesClean)));
+    end
+
+    // Padding past N carries garbage, which the block must ignore
+    for (int i = 0; i < 4; i++) begin
+      ref_word_t cw[];
+      ref_word_t plane[];
+      set.get(20 + i, cw);
+      plane = new[cw.size()] (cw);
+      plane[plane.size()-1] |= ~ref_lane_mask(p.n_bits() % BeatW) & {8{$urandom()}};
+      void'(submit_forced(3, "z48", plane, cw));
+    end
+
+    // An erased plane with zero padding stays erased at a low threshold
+    reg_write(RegErasedThresh, 32'h10);
+    for (int i = 0; i < 2; i++) begin
+      ref_word_t plane[];
+      ref_word_t none [];
+      plane = new[p.plane_beats()];
+      foreach (plane[b]) plane[b] = '1;
+      plane[plane.size()-1] &= ref_lane_mask(p.n_bits() % BeatW);
+      void'(submit_forced(3, "z48", plane, none));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk) >= 12, "12 OK z48 frames");
+    require(count_where(from, first_tag(), StatusErased) == 2, "2 erased z48 frames");
+    reg_write(RegErasedThresh, 32'h100);
+    check_idle("z48");
+  endtask
+
+  // Every DESC_ERROR cause, and the order in which they are checked
+  static task test_desc_error();
+    desc_case_t cases[$];
+    int tags[$];
+    int from;
+    set_noise();
+    start_block();
+
+    // One cause each, pairs that test the order, and valid stripe fields
+    cases = '{
+        '{9, -1, 0, 0, 0, 0, DescBadProfile},
+        '{-1, -1, 8, 0, 0, 0, DescBadAlign},
+        '{-1, -1, 16, 0, 0, 0, DescBadAlign},
+        '{-1, -1, 1, 0, 0, 0, DescBadAlign},
+        '{-1, -1, 0, 1, 0, 0, DescBadStripe},
+        '{-1, -1, 0, 33, 0, 0, DescBadStripe},
+        '{-1, -1, 0, 63, 0, 0, DescBadStripe},
+        '{-1, -1, 0, 4, 4, 0, DescBadStripe},
+        '{-1, -1, 0, 8, 0, NumDies - 7, DescBadStripe},
+        '{12, -1, 4, 0, 0, 0, DescBadProfile},
+        '{-1, -1, 1, 1, 0, 0, DescBadAlign},
+        '{13, -1, 0, 1, 0, 0, DescBadProfile},
+        '{-1, -1, 0, 4, 3, NumDies - 4, DescOk},
+        '{-1, -1, 0, 32, 31, 0, DescOk},
+        '{-1, -1, 0, 2, 0, 5, DescOk},
+        '{-1, -1, 0, 0, 7, 100, DescOk}
+    };
+
+    // A die past the build's range exists only on the client build
+    if (NumDies < 128) begin
+      cases.push_back('{-1, NumDies, 0, 0, 0, 0, DescBadDie});
+      cases.push_back('{-1, 127, 0, 0, 0, 0, DescBadDie});
+      cases.push_back('{-1, NumDies + 3, 4, 1, 0, 0, DescBadDie});
+      cases.push_back('{14, NumDies, 0, 0, 0, 0, DescBadProfile});
+    end
+
+    from = first_tag();
+    foreach (cases[k]) begin
+      desc_t d;
+      d = submit(k % 2, k % 2 ? "z32" : big_name, k, group_die(DiesClean), 0, 0);
+      if (cases[k].profile >= 0) d.profile = ProfileW'(cases[k].profile);
+      if (cases[k].die >= 0) d.die = DieW'(cases[k].die);
+      d.dest += longint'(cases[k].dest_add);
+      d.stripe_width = StripeWidthW'(cases[k].width);
+      d.member_index = MemberW'(cases[k].member);
+      d.stripe_first_die = DieW'(cases[k].first_die);
+      jobs[int'(d.tag)].desc = d;
+      tags.push_back(int'(d.tag));
+      u_desc.push(d);
+    end
+    wait_jobs();
+
+    // Cross-check the expected causes against the model
+    foreach (cases[k]) begin
+      ref_job j;
+      j = jobs[tags[k]];
+      if (j.cause != cases[k].cause) begin
+        fail($sformatf(
+             "desc_error: case %0d model cause %0d, table cause %0d", k, j.cause, cases[k].cause));
+      end
+      if ((j.cpl.status == StatusDescError) != (cases[k].cause != DescOk)) begin
+        fail($sformatf("desc_error: case %0d completed with status %0d", k, j.cpl.status));
+      end
+    end
+    check_idle("desc_error");
+  endtask
+
+  static function void erased_plane(ref_profile p, int zeros, output ref_word_t plane[]);
+    int placed[int];
+    plane = new[p.plane_beats()];
+    foreach (plane[b]) plane[b] = '1;
+    while (placed.size() < zeros) begin
+      int i;
+      i = $urandom_range(p.n_bits() - 1);
+      if (!placed.exists(i)) begin
+        placed[i] = 1;
+        plane[i/BeatW][i%BeatW] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Erased pages at and around the threshold
+  static task test_erased();
+    ref_word_t plane[];
+    ref_word_t none[];
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    begin
+      int zeros[6] = '{0, 1, 100, 256, 257, 400};
+      foreach (zeros[i]) begin
+        erased_plane(get_profile(big_name), zeros[i], plane);
+        void'(submit_forced(0, big_name, plane, none));
+        erased_plane(get_profile("z32"), zeros[i] > 200 ? zeros[i] - 100 : zeros[i], plane);
+        void'(submit_forced(1, "z32", plane, none));
+      end
+    end
+
+    // A wordline that was never programmed reads as erased
+    for (int i = 0; i < 4; i++) begin
+      desc_t d;
+      d = submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesMild), 0, 0);
+      ks_nand_pkg::erase_wordline(d.die, d.row, d.cw_index);
+      jobs[int'(d.tag)].codeword = none;
+      u_desc.push(d);
+    end
+    wait_jobs();
+
+    // A lower threshold
+    reg_write(RegErasedThresh, 32'h5);
+    for (int z = 3; z < 8; z++) begin
+      erased_plane(get_profile("z32"), z, plane);
+      void'(submit_forced(1, "z32", plane, none));
+    end
+    wait_jobs();
+    reg_write(RegErasedThresh, 32'h0);
+    for (int z = 0; z < 2; z++) begin
+      erased_plane(get_profile(big_name), z, plane);
+      void'(submit_forced(0, big_name, plane, none));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusErased) >= 14, "14 erased pages");
+    reg_write(RegErasedThresh, 32'h100);
+    check_idle("erased");
+  endtask
+
+  // Many reads that end without a decoder load, then normal traffic
+  static task test_erased_run();
+    int kind;
+    ref_word_t plane[];
+    ref_word_t none[];
+    int from;
+    set_noise();
+    start_block();
+    reg_expect(RegSlotStatus, NumSlots, 32'h3FF, "SLOT_STATUS at start");
+    log_drain_on = 1;
+    for (int batch = 0; batch < (2 * NumSlots + 23) / 24; batch++) begin
+      for (int i = 0; i < 24; i++) begin
+        desc_t d;
+        int p;
+        p = $urandom_range(1);
+        kind = $urandom_range(3);
+        case (kind)
+          0: begin
+            erased_plane(get_profile(p ? "z32" : big_name), $urandom_range(20), plane);
+            void'(submit_forced(p, p ? "z32" : big_name, plane, none));
+          end
+          1: begin
+            d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
+            u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(
+                             get_profile(p ? "z32" : big_name).plane_beats() - 1));
+            u_desc.push(d);
+          end
+          2: begin
+            d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
+            u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(
+                             get_profile(p ? "z32" : big_name).plane_beats() - 2));
+            u_desc.push(d);
+          end
+          default: begin
+            d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
+            u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(6, 1));
+            u_desc.push(d);
+          end
+        endcase
+      end
+      wait_jobs();
+      drain_log();
+    end
+    log_drain_on = 0;
+    reg_expect(RegSlotStatus, NumSlots, 32'h3FF, "SLOT_STATUS after the run");
+    from = first_tag();
+    for (int i = 0; i < 24; i++)
+      void'(submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesClean)));
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk) == 24, "normal traffic after the run");
+    check_idle("erased_run");
+  endtask
+
+  // Error beats at the start, middle and end of a plane
+  static task test_flash_error();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 36; i++) begin
+      desc_t d;
+      int p;
+      int beats;
+      p = i % 2;
+      beats = get_profile(p ? "z32" : big_name).plane_beats();
+      d = submit(p, p ? "z32" : big_name, i, group_die(DiesMild), 0, 0);
+      case (i % 4)
+        0: u_chan.set_fault(int'(d.row), FaultErrorBeat, 0);
+        1: u_chan.set_fault(int'(d.row), FaultErrorBeat, beats - 1);
+        2: u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+        default: ;
+      endcase
+      u_desc.push(d);
+      if (i % 12 == 11) begin
+        wait_jobs();
+        drain_log();
+      end
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusFlashError) == 27, "27 FLASH_ERROR completions");
+    check_idle("flash_error");
+  endtask
+
+  // Short and long planes
+  static task test_wrong_length();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 40; i++) begin
+      desc_t d;
+      int p;
+      int beats;
+      p = i % 2;
+      beats = get_profile(p ? "z32" : big_name).plane_beats();
+      d = submit(p, p ? "z32" : big_name, i, group_die(DiesMild), 0, 0);
+      case (i % 5)
+        0: u_chan.set_fault(int'(d.row), FaultShortPlane, 0);
+        1: u_chan.set_fault(int'(d.row), FaultShortPlane, beats - 2);
+        2: u_chan.set_fault(int'(d.row), FaultLongPlane, 1);
+        3: u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(9, 2));
+        default: ;
+      endcase
+      u_desc.push(d);
+      if (i % 10 == 9) begin
+        wait_jobs();
+        drain_log();
+      end
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusFlashError) == 32, "32 FLASH_ERROR completions");
+    check_idle("wrong_length");
+  endtask
+
+  // Stale and unexpected beats are dropped and logged
+  static task test_stale_beats();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 40; i++) begin
+      desc_t d;
+      int p;
+      int beats;
+      p = i % 2;
+      beats = get_profile(p ? "z32" : big_name).plane_beats();
+      d = submit(p, p ? "z32" : big_name, i, group_die(p ? DiesNoisy : DiesMild), 0, 0);
+      case (i % 4)
+        0: u_chan.set_fault(int'(d.row), FaultStaleBeat, $urandom_range(beats - 2));
+        1: u_chan.set_fault(int'(d.row), FaultWrongPlane, $urandom_range(beats - 2));
+        default: ;
+      endcase
+      u_desc.push(d);
+
+      // Beats for contexts that have no read
+      if (i % 5 == 0) begin
+        read_tag_t tag;
+        tag.ctx = CtxW'(HostCtx + $urandom_range(MemberCtx - 1));
+        tag.seq = SeqW'($urandom());
+        u_chan.inject(tag, 0, $urandom_range(1), $urandom_range(1));
+      end
+      if (i % 7 == 0) begin
+        read_tag_t tag;
+        tag.ctx = CtxW'(511 - $urandom_range(100));
+        tag.seq = SeqW'($urandom());
+        u_chan.inject(tag, $urandom_range(7), 1, $urandom_range(1));
+      end
+      if (i % 10 == 9) begin
+        wait_jobs();
+        drain_log();
+      end
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk) >= 30, "traffic survives stray beats");
+    require(count_where(from, first_tag(), StatusFlashError) == 0, "stray beats end no read");
+    check_idle("stale_beats");
+  endtask
+
+  // Write responses with SLVERR and DECERR
+  static task test_write_error();
+    int from;
+    set_noise();
+    start_block();
+    from = first_tag();
+    for (int i = 0; i < 30; i++) begin
+      desc_t d;
+      int p;
+      int bytes;
+      p = i % 2;
+      bytes = get_profile(p ? "z32" : big_name).payload_bytes();
+      d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean));
+      case (i % 3)
+        0: begin
+          longint unsigned line;
+          line = d.dest + 32 * longint'($urandom_range((bytes - 1) / 32));
+          u_mem.add_error_range(line, line + 32, (i % 2) ? 2'b10 : 2'b11);
+        end
+        default: ;
+      endcase
+      if (i % 10 == 9) begin
+        wait_jobs();
+        drain_log();
+      end
+    end
+    wait_jobs();
+
+    // A burst counted from now fails, whichever job it belongs to
+    u_mem.err_burst_number = longint'(u_mem.bursts) + 7;
+    for (int i = 0; i < 6; i++) void'(submit(0, big_name, i, group_die(DiesClean)));
+    wait_jobs();
+
+    // Slow write responses keep many bursts outstanding
+    note("write_error: slow write responses");
+    u_mem.b_delay_min = 100;
+    u_mem.b_delay_max = 400;
+    for (int i = 0; i < 12; i++) void'(submit(0, big_name, i, group_die(DiesClean)));
+    wait_jobs();
+    require(u_mem.max_outstanding >= 4, $sformatf(
+            "%0d bursts outstanding at most", u_mem.max_outstanding));
+    u_mem.b_delay_min = 1;
+    u_mem.b_delay_max = 12;
+    u_mem.clear_errors();
+    require(count_where(from, first_tag(), StatusWriteError) == 11, "11 WRITE_ERROR completions");
+    check_idle("write_error");
+  endtask
+
+  // Planes that converge to a wrong codeword must fail on the CRC
+  static task test_miscorrect();
+    string names[$];
+    int from;
+    start_block();
+    names.push_back("z32");
+    if (BuildMaxZ >= 256) names.push_back("ent_z256");
+    from = first_tag();
+    foreach (names[n]) begin
+      ref_cw_set wrong;
+      ref_cw_set good;
+      int unsigned index[$];
+      int number;
+      number = names[n] == "z32" ? 1 : 0;
+      wrong  = ref_load_cw({cases_dir, "/", names[n], "_wrong.cw"});
+      ref_load_index({cases_dir, "/", names[n], "_wrong.idx"}, index);
+      good = get_codewords(names[n]);
+      for (int k = 0; k < int'(wrong.count); k++) begin
+        ref_word_t plane[];
+        ref_word_t cw[];
+        ref_hard_result_t r;
+        wrong.get(k, plane);
+        good.get(index[k], cw);
+        r = ref_hard_decode(get_profile(names[n]), plane, 16, ref_default_thresh());
+        if (!r.converged || ref_payload_crc_ok(get_profile(names[n]), r.bits)) begin
+          fail($sformatf("case: %s_wrong plane %0d does not miscorrect in the model", names[n], k));
+        end
+        void'(submit_forced(number, names[n], plane, cw));
+
+        // The same plane with a write error completes WRITE_ERROR
+        if (k == 0) begin
+          desc_t d;
+          d = submit_forced(number, names[n], plane, cw);
+          u_mem.add_error_range(d.dest, d.dest + 32);
+        end
+      end
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusUncorrectable) >= 8,
+            "miscorrections complete UNCORRECTABLE");
+    require(count_where(from, first_tag(), StatusOk) == 0, "no miscorrection completes OK");
+    u_mem.clear_errors();
+    check_idle("miscorrect");
+  endtask
+
+  // An OPEN of a profile in use is refused, and a reload takes effect
+  static task test_reload();
+    int from;
+    int held;
+    set_noise();
+    start_block();
+    from = first_tag();
+    u_chan.hold_all = 1;
+    held = 0;
+    for (int i = 0; i < 6; i++) begin
+      void'(submit(1, "z32", i, group_die(DiesNoisy)));
+      held++;
+      if (BuildMaxZ >= 256) begin
+        void'(submit(0, big_name, i, group_die(DiesMild)));
+        held++;
+      end
+    end
+    wait_reads_held(held);
+    note($sformatf("reload: %0d reads held", held));
+    reg_expect(RegProfValid, BuildMaxZ >= 256 ? 32'h0003_0003 : 32'h0002_0003, '1,
+               "PROF_VALID with jobs in flight");
+    reg_write(RegProfGeom, geom_word(4, 24, 32));
+    reg_write_refused(RegProfCmd, prof_cmd(1, CmdOpen), ErrProfileBusy, 24'd1,
+                      "open of a profile in use");
+    if (BuildMaxZ >= 256) begin
+      reg_write_refused(RegProfCmd, prof_cmd(0, CmdOpen), ErrProfileBusy, 24'd0,
+                        "open of a profile in use");
+    end
+    reg_expect(RegProfStatus, 32'h0, 32'h10, "no load open after a busy refusal");
+    u_chan.release_all();
+    wait_jobs();
+    repeat (100) @(posedge clk);
+    reg_expect(RegProfValid, 32'h0000_0003, '1, "PROF_VALID after the jobs");
+
+    // Reload under the same numbers with other matrices
+    note("reload: jobs done, reloading");
+    load_profile(1, get_profile("z32_b"));
+    if (BuildMaxZ >= 256) load_profile(0, get_profile("ent_z256_b"));
+    for (int i = 0; i < 16; i++) begin
+      if (i % 2 == 0 || BuildMaxZ < 256) void'(submit(1, "z32_b", i, group_die(DiesNoisy)));
+      else void'(submit(0, "ent_z256_b", i, group_die(DiesMild)));
+    end
+    wait_jobs();
+    require(count_where(from, first_tag(), StatusOk, 1) >= 10, "reloaded profiles decode");
+    check_idle("reload");
+  endtask
+
+  // More jobs than usable slots with a slow channel
+  static task test_slot_pressure();
+    int total;
+    int unsigned reserve;
+    int unsigned low_free;
+    logic [31:0] data;
+    set_noise();
+    start_block();
+    reserve = NumSlots - 8 - 12;
+    reg_write(RegSlotReserve, {7'b0, 9'd8, 7'b0, 9'(reserve)});
+    u_chan.latency_min = '{800, 1200};
+    u_chan.latency_max = '{1600, 2400};
+    total = 2 * HostCtx + 16;
+    for (int i = 0; i < total; i++) begin
+      if (i % 16 == 0) void'(submit(0, big_name, i, group_die(DiesMild)));
+      else void'(submit(1, "z32", i, group_die(DiesNoisy)));
+    end
+
+    // Sample the free slot count while jobs wait for slots
+    low_free = NumSlots;
+    repeat (20) begin
+      repeat (1000) @(posedge clk);
+      reg_read(RegSlotStatus, data);
+      if (data[9:0] < low_free) low_free = data[9:0];
+    end
+    require(low_free >= reserve + 8, $sformatf(
+            "normal reads kept off the reserves (low %0d)", low_free));
+    require(low_free <= reserve + 8 + 2, $sformatf("unreserved slots all used (low %0d)", low_free
+            ));
+    wait_jobs(2_000_000);
+    reg_write(RegSlotReserve, 32'h0008_0008);
+    check_idle("slot_pressure");
+  endtask
+
+  // Every host context busy at once
+  static task test_max_inflight();
+    int unsigned sent;
+    start_block();
+    u_chan.hold_all = 1;
+    for (int i = 0; i < int'(HostCtx) + 4; i++) begin
+      if (i % 8 == 0) void'(submit(0, big_name, i, group_die(DiesClean)));
+      else void'(submit(1, "z32", i, group_die(DiesClean)));
+    end
+    wait_reads_held(HostCtx);
+    repeat (500) @(posedge clk);
+    sent = u_desc.sent;
+    require(sent == HostCtx, $sformatf("%0d descriptors taken with every context busy", sent));
+    require(desc_ready === 1'b0, "desc_ready_o low with every context busy");
+    reg_expect(RegStatus, HostCtx, 32'h03FF_03FF, "STATUS with every context busy");
+    reg_expect(RegSlotStatus, NumSlots - HostCtx, 32'h3FF, "SLOT_STATUS with every read held");
+    u_chan.release_all();
+    wait_jobs();
+    check_idle("max_inflight");
+  endtask
+
+  // A read answered after its timeout holds its context until the plane lands
+  static task test_timeout();
+    desc_t a;
+    desc_t b;
+    int ctx_a;
+    int unsigned sent;
+    set_noise();
+    start_block();
+    reg_write(RegReadTimeout, 32'h4);
+
+    // Job A times out while its read is held
+    a = submit(1, "z32", 0, group_die(DiesClean), 0, 0);
+    u_chan.hold_row(int'(a.row));
+    u_desc.push(a);
+    while (!jobs[int'(a.tag)].completed && cycle < watchdog_limit) @(posedge clk);
+    if (jobs[int'(a.tag)].cpl.status != StatusFlashError) begin
+      fail("timeout: job A did not complete FLASH_ERROR");
+    end
+    ctx_a = jobs[int'(a.tag)].ctx;
+    reg_write(RegReadTimeout, 32'h0);
+    repeat (50) @(posedge clk);
+    reg_expect(RegStatus, 32'h0001_0000, 32'h03FF_0000, "STATUS with A's context held");
+
+    // Fill every other context with reads that wait
+    note($sformatf("timeout: job A timed out on context %0d", ctx_a));
+    u_chan.hold_all = 1;
+    for (int i = 1; i < int'(HostCtx); i++) void'(submit(1, "z32", i, group_die(DiesClean)));
+    wait_reads_held(HostCtx);
+    u_chan.hold_all = 0;
+    reg_expect(RegStatus, 32'h0001_0000, 32'h03FF_0000, "STATUS with A held and others busy");
+
+    // Job B waits for A's context
+    note("timeout: every other context busy");
+    sent = u_desc.sent;
+    b = submit(1, "z32", 7, group_die(DiesNoisy));
+    repeat (2000) @(posedge clk);
+    require(u_desc.sent == sent, "job B waits while A's context is held");
+    u_chan.release_row(int'(a.row));
+    while (!jobs[int'(b.tag)].completed && cycle < watchdog_limit) @(posedge clk);
+    require(jobs[int'(b.tag)].ctx == ctx_a, $sformatf(
+            "job B took context %0d, A's was %0d", jobs[int'(b.tag)].ctx, ctx_a));
+    u_chan.release_all();
+    wait_jobs();
+
+    // A late read that ends with an error beat frees its context without a log entry
+    note("timeout: late read ending in an error beat");
+    reg_write(RegReadTimeout, 32'h2);
+    a = submit(0, big_name, 3, group_die(DiesClean), 0, 0);
+    u_chan.hold_row(int'(a.row));
+    u_chan.set_fault(int'(a.row), FaultErrorBeat, 5);
+    u_desc.push(a);
+    wait_jobs(20000, "late error beat");
+    reg_expect(RegStatus, 32'h0001_0000, 32'h03FF_0000, "STATUS with the late read held");
+    u_chan.release_row(int'(a.row));
+    wait_channel_idle();
+    reg_write(RegReadTimeout, 32'h3E8);
+    check_idle("timeout");
+  endtask
+
+  // Reset with reads and bursts in flight, then traffic from the first cycle
+  static task test_reset_mid();
+    int from;
+    set_noise();
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned done_before;
+      start_block();
+      done_before = completions;
+      u_mem.w_ready_percent = 15;
+      u_mem.aw_ready_percent = 30;
+      u_chan.latency_min = '{100, 200};
+      u_chan.latency_max = '{3000, 4000};
+      for (int i = 0; i < 40; i++) begin
+        void'(submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesMild)));
+      end
+
+      // One read never ends and holds its context until the reset
+      begin
+        desc_t d;
+        d = submit(1, "z32", 50, group_die(DiesClean), 0, 0);
+        u_chan.hold_row(int'(d.row));
+        u_desc.push(d);
+      end
+
+      // Wait for completions, bursts and reads all in flight
+      repeat ($urandom_range(200)) @(posedge clk);
+      while (!(completions > done_before + 4 && u_mem.outstanding() > 0 &&
+               u_chan.in_flight() > 2) && cycle < watchdog_limit) begin
+        @(posedge clk);
+      end
+
+      // Reset, then present an access and a descriptor in the first cycle after it
+      note($sformatf(
+           "reset_mid: reset with %0d reads and %0d bursts in flight",
+           u_chan.in_flight(),
+           u_mem.outstanding()
+           ));
+      @(negedge clk);
+      rst_n = 0;
+      repeat (3) @(negedge clk);
+      u_apb.idle_max = 0;
+      u_desc.gap_percent = 0;
+      void'(submit(0, big_name, 1, group_die(DiesClean)));
+      begin
+        apb_cmd_t cmd;
+        int unsigned id;
+        cmd.write = 0;
+        cmd.addr = RegId;
+        cmd.data = '0;
+        id = apb_issued++;
+        apb_queue.push_back(cmd);
+        @(negedge clk);
+        rst_n = 1;
+        wait (apb_done > id);
+        if (apb_slverr || apb_rdata !== 32'h4B53_4C44) begin
+          fail($sformatf("reset: first access read 0x%08x (slverr %0d)", apb_rdata, apb_slverr));
+        end
+      end
+      u_apb.idle_max = 3;
+      u_desc.gap_percent = 20;
+      u_mem.w_ready_percent = 80;
+      u_mem.aw_ready_percent = 80;
+      wait_jobs(20000, "after reset");
+      check_idle("after reset");
+
+      // Traffic after the reset is checked as usual
+      load_profile(0, get_profile(big_name));
+      load_profile(1, get_profile("z32"));
+      from = first_tag();
+      for (int i = 0; i < 20; i++) begin
+        void'(submit(i % 2, i % 2 ? "z32" : big_name, i, group_die(DiesMild)));
+      end
+      wait_jobs();
+      require(count_where(from, first_tag(), StatusOk) >= 16, "traffic after reset");
+      check_idle("reset_mid");
+    end
+  endtask
+
+  // Random traffic with every kind of error on a fixed seed
+  static task test_random_mix();
+    int kind;
+    string names[5];
+    int total;
+    set_noise();
+    start_block();
+    names = '{big_name, "z32", "dense_z32", "z48", "mixed_z64"};
+    for (int p = 2; p < 5; p++) load_profile(p, get_profile(names[p]));
+    u_chan.latency_min = '{300, 600};
+    u_chan.latency_max = '{3000, 5000};
+    u_cpl.ready_percent = 50;
+    u_mem.aw_ready_percent = 60;
+    u_mem.w_ready_percent = 70;
+    u_chan.req_ready_percent = 60;
+    u_chan.beat_valid_percent = 70;
+    log_drain_on = 1;
+    reg_write(RegErasedThresh, 32'h30);
+    churn_on = 1;
+    total = BuildMaxZ >= 256 ? 320 : 200;
+    for (int i = 0; i < total; i++) begin
+      desc_t d;
+      int p;
+      int beats;
+      int roll;
+      int die;
+      p = $urandom_range(9) < 3 ? 0 : 1 + $urandom_range(3);
+      beats = get_profile(names[p]).plane_beats();
+      roll = $urandom_range(99);
+      die = $urandom_range(NumDies - 1);
+      if (roll < 3) begin
+        ref_word_t plane[];
+        ref_word_t none [];
+        erased_plane(get_profile(names[p]), $urandom_range(30), plane);
+        void'(submit_forced(p, names[p], plane, none));
+        continue;
+      end
+      if (roll < 5) begin
+        ref_cw_set wrong;
+        ref_cw_set good;
+        int unsigned index[$];
+        ref_word_t plane[];
+        ref_word_t cw[];
+        int k;
+        wrong = ref_load_cw({cases_dir, "/z32_wrong.cw"});
+        ref_load_index({cases_dir, "/z32_wrong.idx"}, index);
+        good = get_codewords("z32");
+        k = $urandom_range(wrong.count - 1);
+        wrong.get(k, plane);
+        good.get(index[k], cw);
+        void'(submit_forced(1, "z32", plane, cw));
+        continue;
+      end
+      d = submit(p, names[p], i, die, $urandom_range(1), 0);
+      if (roll < 9) u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+      else if (roll < 12) u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(beats - 2));
+      else if (roll < 15) u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(5, 1));
+      else if (roll < 18 && beats > 1) begin
+        u_chan.set_fault(int'(d.row), FaultStaleBeat, $urandom_range(beats - 2));
+      end else if (roll < 20 && beats > 1) begin
+        u_chan.set_fault(int'(d.row), FaultWrongPlane, $urandom_range(beats - 2));
+      end else if (roll < 23) begin
+        longint unsigned line;
+        line = d.dest +
+            32 * longint'($urandom_range((get_profile(names[p]).payload_bytes() - 1) / 32));
+        u_mem.add_error_range(line, line + 32, 2'b10 | 2'($urandom_range(1)));
+      end else if (roll < 26) begin
+        kind = $urandom_range(3);
+        case (kind)
+          0: d.profile = 4'd11;
+          1: d.dest[4:0] = 5'($urandom_range(31, 1));
+          2: d.stripe_width = 6'($urandom_range(63, 33));
+          default: d.stripe_width = 6'd1;
+        endcase
+        jobs[int'(d.tag)].desc = d;
+      end
+      u_desc.push(d);
+    end
+    wait_jobs(3_000_000);
+    churn_on = 0;
+    wait (!churn_busy);
+    log_drain_on = 0;
+    reg_write(RegHardCtrl, 32'h10);
+    reg_write(RegHardThresh0, 32'h8765_4322);
+    reg_write(RegSlotReserve, 32'h0008_0008);
+    for (int s = 0; s < 6; s++) require(status_count[s] > 0, $sformatf("status %0d seen", s));
+    u_mem.clear_errors();
+    reg_write(RegErasedThresh, 32'h100);
+    check_idle("random_mix");
+  endtask
+
+  // Hard-decode throughput of the enterprise build
+  static task test_throughput();
+    int total;
+    int first;
+    int last;
+    longint unsigned bytes;
+    longint unsigned iterations;
+    longint unsigned ok_iterations;
+    real rate;
+    start_block();
+    if (BuildMaxZ < 256) begin
+      $display("throughput: measured on the enterprise build only");
+      return;
+    end
+    for (int d = 0; d < NumDies; d++) begin
+      ks_nand_pkg::die_media[d] = ks_nand_pkg::MediaTlc;
+      ks_nand_pkg::die_sigma[d] = 5.25;
+    end
+    u_cpl.ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.b_delay_min = 1;
+    u_mem.b_delay_max = 4;
+    u_chan.req_ready_percent = 100;
+    u_chan.beat_valid_percent = 100;
+    u_chan.latency_min = '{21250, 42500};
+    u_chan.latency_max = '{38250, 68000};
+    u_desc.gap_percent = 0;
+    total = 1100;
+    for (int i = 0; i < total; i++) void'(submit(0, big_name, i));
+    wait_jobs(2_000_000);
+
+    // Measure from the end of the ramp to the last descriptor taken
+    first = HostCtx;
+    last  = first;
+    for (int i = first; i < cpl_cycles.size(); i++) begin
+      if (cpl_cycles[i] <= u_desc.last_accept_cycle) last = i;
+    end
+    bytes = 0;
+    iterations = 0;
+    for (int i = first + 1; i <= last; i++) bytes += cpl_bytes[i];
+    ok_iterations = 0;
+    for (int i = 0; i < cpl_iterations.size(); i++) begin
+      iterations += cpl_iterations[i];
+      if (cpl_bytes[i] != 0) ok_iterations += cpl_iterations[i];
+    end
+    rate = real'(bytes) / real'(cpl_cycles[last] - cpl_cycles[first]) * ClockHz;
+    $display("throughput: %0.3f GB/s of corrected payload over %0d completions in %0d cycles",
+             rate / 1.0e9, last - first, cpl_cycles[last] - cpl_cycles[first]);
+    $display("throughput: average %0.2f iterations over %0d frames, %0.2f over the %0d OK",
+             real'(iterations) / real'(cpl_iterations.size()), cpl_iterations.size(),
+             real'(ok_iterations) / real'(status_count[StatusOk]), status_count[StatusOk]);
+    require(last - first >= 500, "steady window of at least 500 completions");
+    require(rate >= 9.0e9, $sformatf("throughput %0.3f GB/s below 9 GB/s", rate / 1.0e9));
+    check_idle("throughput");
+  endtask
+
+endclass
