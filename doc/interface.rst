@@ -558,7 +558,7 @@ unmapped.
      - ``SLOT_RESERVE``
      - RW
      - 0x00080008
-     - 8:0 slots reserved for recovery reads, 24:16 slots reserved for stripe-member reads
+     - 8:0 slots reserved for recovery reads, 24:16 slots reserved for stripe-member reads. A write whose two fields add up to more than ``NUM_SLOTS`` - 3 is refused with PSLVERR and logs ``ErrApbValue``, so a whole read always fits in the unreserved slots
    * - 0x0A0 to 0x0BC
      - ``RECOVERY_*``
      - not built
@@ -596,8 +596,13 @@ set. Writes to ``CONTROL``, ``HARD_*``, ``ERASED_THRESH``, ``READ_TIMEOUT`` and
 starts a frame, staging applies a new reserve to later reservations, and a new
 timeout applies to reads not yet timed out.
 
-``PROF_CMD``, ``PROF_ENTRY``, ``LLR_ADDR`` and ``LLR_DATA`` accesses are
-completed by the profile unit, so they take a few more wait states.
+``PROF_CMD``, ``PROF_GEOM``, ``PROF_ENTRY``, ``PROF_STATUS``, ``PROF_VALID``,
+``LLR_ADDR`` and ``LLR_DATA`` accesses are completed by the profile unit, so
+they take a few more wait states. Two cases take longer, because the profile
+unit clears a table first. The first ``LLR_DATA`` access after reset waits for
+the LLR table to be cleared, up to 520 cycles. The first ``PROF_ENTRY`` after an
+OPEN waits for the profile's column map to be cleared, up to ``nb`` + 4 cycles.
+The APB bus is held meanwhile.
 
 Error log
 ~~~~~~~~~
@@ -659,6 +664,9 @@ cycle are logged in a fixed order.
      - address (11:0), write (12)
    * - 0x21
      - ``ErrApbReadOnly``
+     - address (11:0)
+   * - 0x22
+     - ``ErrApbValue``
      - address (11:0)
 
 Job flow
@@ -880,7 +888,7 @@ Hard decoder (``ks_hard_dec``)
 
 A hard decoder takes a ``hard_disp_t`` naming the context, the slot, the profile
 and its load generation. It fetches the column map when its copy for the frame
-set differs in profile or generation, loads the plane from the slot, frees the
+set differs in profile or generation, or was dropped by an invalidate, loads the plane from the slot, frees the
 slot, decodes, reports a ``hard_result_t`` and, when the frame converged,
 streams the payload as ``payload_beat_t`` beats. The handshake of a frame's
 result always completes before the first beat of its payload is offered.

@@ -16,6 +16,7 @@ package ks_pkg;
   localparam int unsigned NumOffsets = 4;
   localparam int unsigned MaxStripe = 32;
   localparam int unsigned MaxCircPerCol = 4;
+  localparam int unsigned MaxReadSlots = 3;
 
   // Widths
   localparam int unsigned BeatW = 256;
@@ -121,7 +122,8 @@ package ks_pkg;
     ErrProfileEmptyRow = 8'h15,
     ErrProfileState = 8'h16,
     ErrApbUnmapped = 8'h20,
-    ErrApbReadOnly = 8'h21
+    ErrApbReadOnly = 8'h21,
+    ErrApbValue = 8'h22
   } err_code_e;
 
   // Causes of a DESC_ERROR, reported in the error log info field

@@ -207,6 +207,7 @@
 #define KS_LDPC_ERR_PROFILE_STATE            0x16u
 #define KS_LDPC_ERR_APB_UNMAPPED             0x20u
 #define KS_LDPC_ERR_APB_READ_ONLY            0x21u
+#define KS_LDPC_ERR_APB_VALUE                0x22u
 
 /* Causes of a DESC_ERROR, bits 18:16 of the ErrDescriptor info */
 #define KS_LDPC_DESC_CAUSE_PROFILE           1u

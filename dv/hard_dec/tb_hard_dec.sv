@@ -833,6 +833,23 @@ module tb_hard_dec #(
     for (int unsigned n = 0; n < 4; n++) send(3, n, 2);
     drain(400000);
 
+    // Sweep the invalidate against the start of another profile's frame, so a
+    // drop that meets a frame start in the same cycle is caught when lost
+    for (int unsigned k = 0; k < 12; k++) begin
+      load_profile(3, (k % 2 == 0) ? "z32" : "z32_b", 8'd60);
+      send(3, k, 2);
+      send(3, k + 1, 2);
+      drain(400000);
+      send(4, k, 1);
+      while (inflight.size() == 0) @(negedge clk);
+      repeat (k) @(negedge clk);
+      load_profile(3, (k % 2 == 0) ? "z32_b" : "z32", 8'd60);
+      drain(400000);
+      send(3, k, 2);
+      send(3, k + 1, 2);
+      drain(400000);
+    end
+
     // Reload with another geometry under the same number
     load_profile(3, "mixed_z64", 8'd7);
     for (int unsigned n = 0; n < 4; n++) send(3, n, 3);

@@ -108,7 +108,7 @@ class top_tests extends top_env;
 
     // Writable fields and reserved bits
     begin
-      logic [ApbAddrW-1:0] addr[9] = '{
+      logic [ApbAddrW-1:0] addr[8] = '{
           RegControl,
           RegIrqEnable,
           RegProfGeom,
@@ -116,10 +116,9 @@ class top_tests extends top_env;
           RegHardThresh0,
           RegHardThresh1,
           RegErasedThresh,
-          RegReadTimeout,
-          RegSlotReserve
+          RegReadTimeout
       };
-      logic [31:0] mask[9] = '{
+      logic [31:0] mask[8] = '{
           32'h1,
           32'h3,
           32'h01FF_FF0F,
@@ -127,10 +126,9 @@ class top_tests extends top_env;
           32'hFFFF_FFFF,
           32'hFFFF,
           32'hFFFF,
-          32'hFF_FFFF,
-          32'h01FF_01FF
+          32'hFF_FFFF
       };
-      logic [31:0] reset_value[9] = '{
+      logic [31:0] reset_value[8] = '{
           32'h1,
           32'h0,
           32'h0,
@@ -138,8 +136,7 @@ class top_tests extends top_env;
           32'h8765_4322,
           32'hCBA9,
           32'h100,
-          32'h3E8,
-          32'h0008_0008
+          32'h3E8
       };
       foreach (addr[i]) begin
         logic [31:0] pattern;
@@ -150,6 +147,26 @@ class top_tests extends top_env;
         reg_expect(addr[i], pattern & mask[i], '1, "pattern");
         reg_write(addr[i], reset_value[i]);
       end
+    end
+
+    // Slot reserves up to the limit that keeps one whole read unreserved
+    note("regs: slot reserve limit");
+    begin
+      int unsigned spare = NumSlots - 3;
+      reg_write(RegSlotReserve, {7'h7F, 9'(spare), 7'h7F, 9'd0});
+      reg_expect(RegSlotReserve, {16'(spare), 16'd0}, '1, "member reserve at the limit");
+      reg_write(RegSlotReserve, 32'(spare));
+      reg_expect(RegSlotReserve, 32'(spare), '1, "recovery reserve at the limit");
+      reg_write(RegSlotReserve, {16'd3, 16'(spare - 3)});
+      reg_expect(RegSlotReserve, {16'd3, 16'(spare - 3)}, '1, "split reserve at the limit");
+      reg_write_refused(RegSlotReserve, {16'd1, 16'(spare)}, ErrApbValue, {12'b0, RegSlotReserve},
+                        "reserve one over the limit");
+      reg_write_refused(RegSlotReserve, 32'h01FF_01FF, ErrApbValue, {12'b0, RegSlotReserve},
+                        "largest reserves");
+      reg_expect(RegSlotReserve, {16'd3, 16'(spare - 3)}, '1, "reserve kept after refusals");
+      reg_write(RegSlotReserve, 32'h0008_0008);
+      drain_log_all();
+      check_log();
     end
 
     // LLR table through its address and data pair

@@ -105,6 +105,14 @@ module ks_hard_dec_map
       we_q <= beat_fire;
       write_last_q <= beat_fire && map_i.last;
 
+      // Drop copies of a profile that is being reloaded, also in a cycle that
+      // starts a frame of another profile
+      for (int s = 0; s < 2; s++) begin
+        if (inval_valid_i && tag_q[s].profile == inval_profile_i) begin
+          tag_q[s].valid <= 1'b0;
+        end
+      end
+
       if (start_i) begin
         set_q <= set_i;
         profile_q <= profile_i;
@@ -148,13 +156,6 @@ module ks_hard_dec_map
         if (we_q) begin
           cols_q <= cols_q + 1'b1;
         end
-        // Drop copies of a profile that is being reloaded
-        for (int s = 0; s < 2; s++) begin
-          if (inval_valid_i && tag_q[s].profile == inval_profile_i) begin
-            tag_q[s].valid <= 1'b0;
-          end
-        end
-
         if (write_last_q) begin
           done_q <= 1'b1;
           tag_q[set_q] <= '{

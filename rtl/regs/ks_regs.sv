@@ -66,6 +66,7 @@ module ks_regs
   localparam logic [ApbAddrW-1:0] AddrErasedThresh = 12'h090;
   localparam logic [ApbAddrW-1:0] AddrReadTimeout = 12'h094;
   localparam logic [ApbAddrW-1:0] AddrSlotReserve = 12'h098;
+  localparam int unsigned ReserveLimit = NUM_SLOTS - MaxReadSlots;
   localparam logic [ApbAddrW-1:0] AddrErrlogData = 12'h200;
   localparam logic [ApbAddrW-1:0] AddrErrlogStatus = 12'h204;
 
@@ -113,6 +114,7 @@ module ks_regs
   apb_state_e state_d, state_q;
   logic pready_d, pready_q;
   logic pslverr_d, pslverr_q;
+  logic reserve_over;
   logic [31:0] prdata_d, prdata_q;
   logic prof_req_valid_d, prof_req_valid_q;
   reg_req_t prof_req_d, prof_req_q;
@@ -226,6 +228,9 @@ module ks_regs
     endcase
   end
 
+  // Sum the two reserves of a SLOT_RESERVE write
+  assign reserve_over = 32'(pwdata_i[SlotW-1:0]) + 32'(pwdata_i[16+:SlotW]) > ReserveLimit;
+
   // Run the APB access
   always_comb begin
     state_d = state_q;
@@ -260,6 +265,13 @@ module ks_regs
             pslverr_d = 1'b1;
             own_err_valid = 1'b1;
             own_err = '{code: ErrApbReadOnly, info: ErrInfoW'(paddr_i)};
+          end else if (pwrite_i && paddr_i == AddrSlotReserve && reserve_over) begin
+            // Refuse reserves that leave no room for a whole read in the unreserved pool
+            state_d = ApbDone;
+            pready_d = 1'b1;
+            pslverr_d = 1'b1;
+            own_err_valid = 1'b1;
+            own_err = '{code: ErrApbValue, info: ErrInfoW'(paddr_i)};
           end else if (is_forward) begin
             // Hand the access to the profile unit
             state_d = ApbForward;
