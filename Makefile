@@ -10,7 +10,7 @@ YOSYS     ?= yosys
 
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test mutants mutants-draw clean
+.PHONY: all lint elab test mutants syn-hard-dec clean
 
 all: lint elab test
 
@@ -32,6 +32,10 @@ test:
 
 mutants:
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
+
+# Synthesize the hard decoder alone for ASAP7 and time it at 425 MHz (about 30 minutes)
+syn-hard-dec:
+	syn/hard_dec/run.sh $(BUILD_DIR)/syn
 
 clean:
 	rm -rf $(BUILD_DIR)
