@@ -257,6 +257,7 @@ elapsed=$((SECONDS - start))
 # Tally, a killed mutant being a pass
 passed=0
 failed=0
+waived_count=0
 built=0
 build_total=0
 run_total=0
@@ -276,7 +277,7 @@ for row in "${rows[@]}"; do
     passed=$((passed + 1))
   elif [[ " ${waived[*]} " == *" $id "* ]]; then
     echo "$id $unit $status, waived: $(grep -E "^$id[[:space:]]" "$here/waived.txt" | cut -f2-)"
-    passed=$((passed + 1))
+    waived_count=$((waived_count + 1))
   else
     echo "$id $unit $status ($suite:$test)"
     failed=$((failed + 1))
@@ -286,5 +287,6 @@ if ((built > 0)); then
   echo "time per mutant: build $((build_total / built)) s, run $((run_total / built)) s" \
     "(mean of $built), $elapsed s for all with $jobs jobs"
 fi
+echo "$waived_count waived (not counted as passed)"
 echo "$passed passed, $failed failed"
 ((failed == 0))
