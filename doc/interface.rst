@@ -761,6 +761,11 @@ a sweep over the contexts, so it fires between ``READ_TIMEOUT`` x 1,024 + 1
 and (``READ_TIMEOUT`` + 1) x 1,024 + ``HOST_CTX`` + ``MEMBER_CTX`` + 8 cycles
 after the handshake.
 
+A read that ends inside that window is decided by whichever the block sees
+first. When the end of the read is seen first, the job ends by the read's
+outcome and its cause is logged. When the timeout is seen first, only
+``ErrReadTimeout`` is logged.
+
 When the read timeout fires, the job ends FLASH_ERROR and its slots are
 released, but its context stays off the free list until the read's last plane
 or error beat arrives. Beats of such an abandoned read are dropped. A context

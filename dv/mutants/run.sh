@@ -90,7 +90,7 @@ build_model() {
 
 # Run one test and print pass, fail or timeout: tree, suite, test, object folder, log
 run_test() {
-  local tree=$1 suite=$2 test=$3 obj=$4 log=$5 rc seed
+  local tree=$1 suite=$2 test=$3 obj=$4 log=$5 rc seed cycles watchdog
   cd "$tree" || return 1
   case $suite in
     hard_dec)
@@ -111,8 +111,13 @@ run_test() {
         echo error
         return
       fi
+      # Stop a hung mutant at three times its test's baseline length
+      cycles=$(grep -oE "^summary: [0-9]+ cycles" "$out/baseline/top_$test.log" 2>/dev/null |
+        grep -oE "[0-9]+")
+      watchdog=()
+      [[ $tree != "$out/baseline/tree" && -n $cycles ]] && watchdog=(+watchdog=$((3 * cycles + 200000)))
       timeout "$run_limit" "$obj/sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 +cases=dv/tests/cases >"$log" 2>&1
+        +verilator+rand+reset+2 +cases=dv/tests/cases "${watchdog[@]}" >"$log" 2>&1
       rc=$?
       ((rc == 124)) && { echo timeout; return; }
       if ((rc == 0)) && grep -q "^TEST PASSED" "$log" &&

@@ -3,8 +3,10 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build_dir=${1:?usage: dv/top/run.sh BUILD_DIR ent|cli}
-build=${2:?usage: dv/top/run.sh BUILD_DIR ent|cli}
+usage="usage: dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
+build_dir=${1:?$usage}
+build=${2:?$usage}
+shift 2
 parallel=${PARALLEL:-2}
 mkdir -p "$build_dir"
 build_dir=$(cd "$build_dir" && pwd)
@@ -34,6 +36,8 @@ tests=(
   "timeout 119"
   "reset_mid 120"
   "random_mix 121"
+  "release_race 122"
+  "cpl_backpressure 123"
 )
 
 case $build in
@@ -48,6 +52,30 @@ case $build in
     exit 1
     ;;
 esac
+
+# Keep only the tests named on the command line
+if (($# > 0)); then
+  chosen=()
+  unknown=0
+  for name in "$@"; do
+    found=0
+    for entry in "${tests[@]}"; do
+      if [[ ${entry%% *} == "$name" ]]; then
+        chosen+=("$entry")
+        found=1
+      fi
+    done
+    if ((found == 0)); then
+      echo "no test named $name on the $build build"
+      unknown=$((unknown + 1))
+    fi
+  done
+  if ((unknown > 0)); then
+    echo "0 passed, $# failed"
+    exit 1
+  fi
+  tests=("${chosen[@]}")
+fi
 
 if [[ ! -f $filelist ]]; then
   echo "missing file list $filelist"

@@ -1439,4 +1439,228 @@ class top_tests extends top_env;
     check_idle("throughput");
   endtask
 
+  static bit draining_often = 0;
+
+  // Drain the error log every few dozen cycles, for tests where most jobs log an entry
+  static task drain_log_often(input bit on);
+    if (on) begin
+      draining_often = 1;
+      fork
+        while (draining_often) begin
+          drain_log();
+          repeat (40) @(posedge clk);
+        end
+      join_none
+    end else begin
+      draining_often = 0;
+      wait (!log_draining);
+      repeat (100) @(posedge clk);
+    end
+  endtask
+
+  // Queue one job of the release race, most of them ending without a decoder load. Only short
+  // planes are used, so that no read outside the held ones comes near the timeout.
+  static function void submit_release_job(ref int held_rows[$], ref longint unsigned held_at[$]);
+    desc_t d;
+    ref_word_t plane[];
+    ref_word_t none[];
+    int beats;
+    int roll;
+    beats = get_profile("z32").plane_beats();
+    roll  = $urandom_range(99);
+    if (roll < 25) begin
+      erased_plane(get_profile("z32"), $urandom_range(20), plane);
+      void'(submit_forced(1, "z32", plane, none));
+      return;
+    end
+    d = submit(1, "z32", $urandom_range(63), group_die(DiesClean), 0, 0);
+    if (roll < 45) u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+    else if (roll < 60 && beats > 1) begin
+      u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(beats - 2));
+    end else if (roll < 70) u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(4, 1));
+    else if (roll < 74) begin
+      u_chan.hold_row(int'(d.row));
+      held_rows.push_back(int'(d.row));
+      held_at.push_back(cycle);
+    end
+    u_desc.push(d);
+  endfunction
+
+  // Slot releases from reads that end without a decoder load, meeting new slot requests
+  static task test_release_race();
+    int held_rows[$];
+    longint unsigned held_at[$];
+    int unsigned spare;
+    int from;
+    int total;
+    bit stuck;
+    set_noise();
+    start_block();
+    stuck = 0;
+    reg_write(RegReadTimeout, 32'h2);
+    u_chan.latency_min = '{20, 40};
+    u_chan.latency_max = '{150, 250};
+    u_chan.req_ready_percent = 100;
+    u_chan.beat_valid_percent = 95;
+    u_desc.gap_percent = 0;
+
+    drain_log_often(1);
+
+    // Stream jobs with no reserve, then with few unreserved slots
+    from  = first_tag();
+    total = BuildMaxZ >= 256 ? 400 : 240;
+    for (int phase = 0; phase < 3 && !stuck; phase++) begin
+      spare = phase == 0 ? NumSlots : (phase == 1 ? 6 : 3);
+      if (phase > 0) begin
+        reg_write(RegSlotReserve, {7'b0, 9'd8, 7'b0, 9'(NumSlots - 8 - spare)});
+      end
+      note($sformatf("release_race: phase %0d, %0d unreserved slots", phase, spare));
+      for (int i = 0; i < total && !stuck; i++) begin
+        longint unsigned start;
+
+        // Keep a few descriptors queued, and stop when they are no longer taken
+        start = cycle;
+        while (u_desc.queued() >= 3 && !stuck) begin
+          @(posedge clk);
+          if (cycle - start > 50_000) begin
+            fail($sformatf("release_race: no descriptor taken for %0d cycles", cycle - start));
+            stuck = 1;
+          end
+        end
+        submit_release_job(held_rows, held_at);
+        repeat ($urandom_range(6)) @(posedge clk);
+
+        // Let held reads go well after their timeout
+        while (held_rows.size() > 0 && cycle - held_at[0] > 8000) begin
+          u_chan.release_row(held_rows.pop_front());
+          void'(held_at.pop_front());
+        end
+      end
+    end
+    u_chan.release_all();
+    held_rows.delete();
+    wait_jobs(200_000, "release_race");
+    wait_channel_idle();
+    drain_log_often(0);
+    require(count_where(from, first_tag(), StatusErased) >= total / 2, "erased pages");
+    require(count_where(from, first_tag(), StatusFlashError) >= total, "flash errors");
+    require(count_where(from, first_tag(), StatusOk) >= total / 4, "OK completions");
+    reg_write(RegSlotReserve, 32'h0008_0008);
+    reg_write(RegReadTimeout, 32'h3E8);
+    check_idle("release_race");
+  endtask
+
+  // Queue one job of the backpressure test, with every kind of ending
+  static function void submit_mixed_job(int index);
+    desc_t d;
+    ref_word_t plane[];
+    ref_word_t none[];
+    string name;
+    int p;
+    int beats;
+    p = index % 3 == 0 ? 0 : 1;
+    name = p ? "z32" : big_name;
+    beats = get_profile(name).plane_beats();
+    case (index % 8)
+      0: begin
+        erased_plane(get_profile(name), $urandom_range(10), plane);
+        void'(submit_forced(p, name, plane, none));
+      end
+      1: begin
+        d = submit(p, name, index, group_die(DiesClean), 0, 0);
+        u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+        u_desc.push(d);
+      end
+      2: begin
+        d = submit(p, name, index, group_die(DiesClean), 0, 0);
+        d.profile = 4'd9;
+        jobs[int'(d.tag)].desc = d;
+        u_desc.push(d);
+      end
+      3: void'(submit(p, name, index, group_die(DiesBad)));
+      4: void'(submit(p, name, index, group_die(DiesMild)));
+      default: void'(submit(p, name, index, group_die(DiesClean)));
+    endcase
+  endfunction
+
+  // Wait until the completion port is the only thing left moving
+  static task wait_blocked(input string what);
+    longint unsigned start;
+    longint unsigned reads;
+    longint unsigned quiet;
+    start = cycle;
+    reads = u_chan.reads_issued;
+    quiet = cycle;
+    while (cycle - quiet < 4000) begin
+      @(posedge clk);
+      if (u_chan.reads_issued != reads || u_chan.in_flight() > 0) begin
+        reads = u_chan.reads_issued;
+        quiet = cycle;
+      end
+      if (cycle - start > 300_000) begin
+        fail($sformatf("%s: reads still running after %0d cycles", what, cycle - start));
+        break;
+      end
+    end
+  endtask
+
+  // Completions held back for long stretches, then let go
+  static task test_cpl_backpressure();
+    int from;
+    int count;
+    longint unsigned done_before;
+    int unsigned received;
+    longint unsigned round_start;
+    set_noise();
+    start_block();
+    drain_log_often(1);
+    for (int round = 0; round < 4; round++) begin
+      from = first_tag();
+
+      // Hold the port while a round of jobs finishes
+      u_cpl.hold = 1;
+      round_start = cycle;
+      done_before = completions;
+      received = u_cpl.received;
+      count = round == 1 ? int'(HostCtx) + 24 : 40;
+      for (int i = 0; i < count; i++) submit_mixed_job(i + round);
+      wait_blocked($sformatf("cpl_backpressure round %0d", round));
+      repeat (2000) @(posedge clk);
+      note($sformatf(
+           "cpl_backpressure: round %0d held with %0d descriptors queued", round, u_desc.queued()));
+      require(cpl_valid === 1'b1, "a completion is offered while the port is held");
+      require(u_cpl.received == received && completions == done_before,
+              "no completion taken while the port is held");
+      if (round == 1) begin
+        require(u_desc.queued() > 0 && desc_ready === 1'b0,
+                "descriptors held back while every context waits on its completion");
+      end
+
+      // Let completions go, steadily or in short windows between long holds
+      if (round == 2) begin
+        while (u_desc.queued() > 0 || live_jobs() > 0) begin
+          u_cpl.hold = 0;
+          repeat ($urandom_range(40, 5)) @(posedge clk);
+          u_cpl.hold = 1;
+          repeat ($urandom_range(3000, 1000)) @(posedge clk);
+          if (cycle - round_start > 300_000) break;
+        end
+      end
+      u_cpl.ready_percent = round == 3 ? 100 : 60;
+      u_cpl.hold = 0;
+      wait_jobs(400_000, $sformatf("cpl_backpressure round %0d", round));
+      require(completions == done_before + longint'(count), $sformatf(
+              "round %0d: %0d completions for %0d jobs", round, completions - done_before, count));
+      for (int t = from; t < first_tag(); t++) begin
+        if (!jobs.exists(t) || !jobs[t].completed) begin
+          fail($sformatf("cpl_backpressure: tag 0x%04x not completed", t));
+        end
+      end
+    end
+    drain_log_often(0);
+    u_cpl.ready_percent = 70;
+    for (int s = 0; s < 5; s++) require(status_count[s] > 0, $sformatf("status %0d seen", s));
+    check_idle("cpl_backpressure");
+  endtask
+
 endclass

@@ -734,6 +734,8 @@ module tb_top;
   `KS_TOP_TEST(reset_mid)
   `KS_TOP_TEST(random_mix)
   `KS_TOP_TEST(throughput)
+  `KS_TOP_TEST(release_race)
+  `KS_TOP_TEST(cpl_backpressure)
 
   `undef KS_TOP_TEST
 
@@ -757,6 +759,9 @@ module tb_top;
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if ($test$plusargs("verbose")) verbose = 1;
+    if ($value$plusargs("watchdog=%d", watchdog_limit)) begin
+      $display("watchdog at %0d cycles", watchdog_limit);
+    end
     big_name   = BuildMaxZ >= 256 ? "ent_z256" : "cli_z128";
     small_name = "z32";
     ks_nand_pkg::init(3.0);
