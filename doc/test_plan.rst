@@ -71,6 +71,10 @@ unless noted.
      - Reset with reads and bursts in flight, then a descriptor and an APB access in the first cycle after reset, and every later completion checked
    * - ``random_mix``
      - Random traffic with every kind of error
+   * - ``release_race``
+     - Slot releases of erased, failed and timed-out reads meet new slot requests many times, with 6 and then 3 unreserved slots, and every job completes exactly once
+   * - ``cpl_backpressure``
+     - The completion port is held low until the block stops taking descriptors, then opened in short windows, and every completion arrives exactly once
    * - ``throughput``
      - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, about three iterations on average, with the channel latency in the tR range. Fails below 9 GB/s
 
