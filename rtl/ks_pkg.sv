@@ -60,6 +60,33 @@ package ks_pkg;
   localparam int unsigned StgReadLatency = 4;
   localparam int unsigned NumErrSources = 5;
 
+  // Register addresses
+  localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrW-1:0] AddrVersion = 12'h004;
+  localparam logic [ApbAddrW-1:0] AddrCap0 = 12'h008;
+  localparam logic [ApbAddrW-1:0] AddrCap1 = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrCap2 = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrControl = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrSlotStatus = 12'h01C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 12'h020;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrProfCmd = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrProfGeom = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrProfEntry = 12'h048;
+  localparam logic [ApbAddrW-1:0] AddrProfStatus = 12'h04C;
+  localparam logic [ApbAddrW-1:0] AddrProfValid = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrLlrAddr = 12'h060;
+  localparam logic [ApbAddrW-1:0] AddrLlrData = 12'h064;
+  localparam logic [ApbAddrW-1:0] AddrHardCtrl = 12'h080;
+  localparam logic [ApbAddrW-1:0] AddrHardThresh0 = 12'h084;
+  localparam logic [ApbAddrW-1:0] AddrHardThresh1 = 12'h088;
+  localparam logic [ApbAddrW-1:0] AddrErasedThresh = 12'h090;
+  localparam logic [ApbAddrW-1:0] AddrReadTimeout = 12'h094;
+  localparam logic [ApbAddrW-1:0] AddrSlotReserve = 12'h098;
+  localparam logic [ApbAddrW-1:0] AddrErrlogData = 12'h200;
+  localparam logic [ApbAddrW-1:0] AddrErrlogStatus = 12'h204;
+
   typedef logic [TagW-1:0] tag_t;
   typedef logic [CtxW-1:0] ctx_t;
   typedef logic [SeqW-1:0] seq_t;

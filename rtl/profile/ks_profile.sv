@@ -42,15 +42,6 @@ module ks_profile
     output err_t err_o
 );
 
-  // Window addresses
-  localparam logic [ApbAddrW-1:0] AddrProfCmd = 12'h040;
-  localparam logic [ApbAddrW-1:0] AddrProfGeom = 12'h044;
-  localparam logic [ApbAddrW-1:0] AddrProfEntry = 12'h048;
-  localparam logic [ApbAddrW-1:0] AddrProfStatus = 12'h04C;
-  localparam logic [ApbAddrW-1:0] AddrProfValid = 12'h050;
-  localparam logic [ApbAddrW-1:0] AddrLlrAddr = 12'h060;
-  localparam logic [ApbAddrW-1:0] AddrLlrData = 12'h064;
-
   // Table sizes
   localparam int unsigned UseW = $clog2(MaxCtx + 1);
   localparam int unsigned EntryCountW = $clog2(MaxEntries + 1);
