@@ -107,9 +107,12 @@ probe or a review, with its reason.
   measured about 1.48 ns for the path before placement, which leaves about
   0.85 ns of the clock for wires. It has not been timed after placement.
 - Each hard decoder is about 325,000 cells after synthesis, so the enterprise
-  build is far past the size the open flow lays out whole. `make synth` of the
-  whole design, `make pnr`, the gate-level check, coverage and formal
-  proofs are not done yet.
+  build is far past the size the open flow lays out whole. Synthesis of the
+  whole design, layout, the gate-level check, coverage and formal proofs are
+  not done yet, and the Makefile has no targets for them.
+- `make lint elab test` took 12 minutes 42 seconds from a clean clone on an
+  8-core machine, over the aim of 10 minutes. The mutant runs take about
+  5 minutes of it.
 - The address checks of the RAM wrappers and the range checks of the cyclic
   shifter have no reset input, so with random initial state they can fire at
   the first clock edges. The testbenches switch assertions off for the first
