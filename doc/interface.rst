@@ -541,9 +541,9 @@ unmapped.
      - Threshold for column degree d = 9 to 12 in bits 4(d - 8) - 1 : 4(d - 8) - 4
    * - 0x08C
      - ``SOFT_CTRL``
-     - not built
-     -
-     - Soft decoder iteration limit and normalization
+     - RW
+     - 0x00000C14
+     - 7:0 iteration limit of the soft decoder, 12:8 normalization factor N (the factor is N / 16). N above 16 is refused with PSLVERR and ``ErrApbValue``
    * - 0x090
      - ``ERASED_THRESH``
      - RW
@@ -559,21 +559,56 @@ unmapped.
      - RW
      - 0x00080008
      - 8:0 slots reserved for recovery reads, 24:16 slots reserved for stripe-member reads. A write whose two fields add up to more than ``NUM_SLOTS`` - 3 is refused with PSLVERR and logs ``ErrApbValue``, so a whole read always fits in the unreserved slots
-   * - 0x0A0 to 0x0BC
-     - ``RECOVERY_*``
-     - not built
-     -
-     - Read budget, retry count, valley limits, recovery places per die, soft strobes and spacing
-   * - 0x0C0 to 0x0CC
-     - ``TRACKER_*``
-     - not built
-     -
-     - Row split of the tracker key, valley score select
+   * - 0x0A0
+     - ``READ_BUDGET``
+     - RW
+     - 0x0000000C
+     - 3:0 most reads of one job, 1 to 12. Other values are refused with PSLVERR and ``ErrApbValue``
+   * - 0x0A4
+     - ``RETRY_COUNT``
+     - RW
+     - 0x00000008
+     - 3:0 retry table entries tried, 0 to 8. Larger values are refused with PSLVERR and ``ErrApbValue``
+   * - 0x0A8
+     - ``VALLEY_CTRL``
+     - RW
+     - 0x00010208
+     - 3:0 ``VALLEY_MAX``, most valley reads of one job; 15:8 ``STEP``, DAC steps of one move, 1 to 127 (0 or above 127 is refused with PSLVERR and ``ErrApbValue``); 16 ``SCORE``, 0 initial syndrome weight, 1 ones balance
+   * - 0x0AC
+     - ``VALLEY_RANGE``
+     - RW
+     - 0x00003FC0
+     - 7:0 ``OFFSET_MIN`` and 15:8 ``OFFSET_MAX``, signed, the range of every offset of a valley read. A write with ``OFFSET_MIN`` above ``OFFSET_MAX`` is refused with PSLVERR and ``ErrApbValue``
+   * - 0x0B0
+     - ``RECOVERY_PER_DIE``
+     - RW
+     - 0x00000004
+     - 3:0 most host contexts of one die in recovery at once, 1 to 15. Zero is refused with PSLVERR and ``ErrApbValue``
+   * - 0x0B4
+     - ``SOFT_READ``
+     - RW
+     - 0x00000207
+     - 2:0 strobes of a soft read, 3 or 7 (other values are refused with PSLVERR and ``ErrApbValue``); 11:8 spacing in DAC steps
+   * - 0x0C0
+     - ``TRACKER_CTRL``
+     - RW
+     - 0x00000001
+     - 0 ``ENABLE``; 1 ``CLEAR``, write 1 to invalidate every entry, reads 0
+   * - 0x0C4
+     - ``TRACKER_SPLIT``
+     - RW
+     - 0x0000030A
+     - 4:0 ``WL_BITS`` (0 to 23), 12:8 ``GROUP_SHIFT`` (0 to ``WL_BITS``). Other values are refused with PSLVERR and ``ErrApbValue``
+   * - 0x0C8
+     - ``TRACKER_STATUS``
+     - RO
+     - 0
+     - 0 ``BUSY``, a clear is running
    * - 0x100 to 0x17C
      - ``RETRY_TABLE``
-     - not built
-     -
-     - 4 page types x 8 entries x 4 offsets
+     - RW
+     - 0
+     - Entry e of page type p at 0x100 + 4 x (8p + e): offset i, signed, in bits 8i + 7 to 8i
    * - 0x200
      - ``ERRLOG_DATA``
      - RO, pop
@@ -584,11 +619,11 @@ unmapped.
      - RO
      - 0
      - 5:0 entries held (at most 32), 31:16 entries lost since the last read of this register, which clears the count
-   * - 0x300 to 0x3FC
+   * - 0x300 to 0x3F0
      - ``STAT_*``
-     - not built
-     -
-     - Statistics counters
+     - RO, ``STAT_CLEAR`` WO
+     - 0
+     - Statistics counters, see `Statistics`_
 
 ``irq_o`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
 set. Writes to ``CONTROL``, ``HARD_*``, ``ERASED_THRESH``, ``READ_TIMEOUT`` and
@@ -603,6 +638,50 @@ unit clears a table first. The first ``LLR_DATA`` access after reset waits for
 the LLR table to be cleared, up to 520 cycles. The first ``PROF_ENTRY`` after an
 OPEN waits for the profile's column map to be cleared, up to ``nb`` + 4 cycles.
 The APB bus is held meanwhile.
+
+Statistics
+~~~~~~~~~~
+
+Every counter is 32 bits, saturates at its largest value and is cleared by
+reset or by writing 1 to bit 0 of ``STAT_CLEAR``. A clear meets an increment
+of the same cycle by winning, so the counter reads 0 afterwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Counter
+     - Counts
+   * - 0x300 + 4s
+     - ``STAT_CPL``
+     - Completions with status s (0 to 5), at the completion handshake
+   * - 0x320 + 4k
+     - ``STAT_STEP``
+     - OK completions whose step is k (0 to 6)
+   * - 0x340
+     - ``STAT_READS``
+     - Flash read requests, at the request handshake
+   * - 0x344
+     - ``STAT_SOFT_READS``
+     - Flash read requests with more than one strobe
+   * - 0x348, 0x34C
+     - ``STAT_HARD_ITER``, ``STAT_HARD_CORR``
+     - Sums of iterations and corrected bits of hard decoder results
+   * - 0x350, 0x354
+     - ``STAT_SOFT_ITER``, ``STAT_SOFT_CORR``
+     - Sums of iterations and corrected bits of soft decoder results
+   * - 0x358
+     - ``STAT_REBUILDS``
+     - Stripe rebuilds that ended OK
+   * - 0x35C, 0x360
+     - ``STAT_TRACKER_HITS``, ``STAT_TRACKER_MISSES``
+     - Tracker lookups answered hit, and miss
+   * - 0x364
+     - ``STAT_TIMEOUTS``
+     - Read timeouts
+   * - 0x3F0
+     - ``STAT_CLEAR``
+     - Write only, reads 0
 
 Error log
 ~~~~~~~~~
@@ -638,6 +717,12 @@ cycle are logged in a fixed order.
    * - 0x07
      - ``ErrDescriptor``
      - descriptor tag (15:0), cause (18:16): 1 profile, 2 die, 3 alignment, 4 stripe
+   * - 0x08
+     - ``ErrStripeMembers``
+     - context of the stripe job (8:0)
+   * - 0x09
+     - ``ErrRebuildCrc``
+     - context of the stripe job (8:0)
    * - 0x10
      - ``ErrProfileBusy``
      - profile (3:0)
@@ -957,14 +1042,15 @@ The register file is the APB4 slave. It holds the settings (``cfg_t``), shows
 the status (``status_t``), forwards the profile and LLR accesses to the profile
 unit, keeps the error log and drives ``irq_o``.
 
-Soft-bit assembler (``ks_softbit``, not built in this release)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Soft-bit assembler (``ks_softbit``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A soft read of S strobes is stored as a soft index per bit, the number of
-strobes that read one, in two bit-planes (S = 3) or three (S = 7). Plane 0 of
-the read writes the index directly. Every later plane reads the index of its
-beat, adds the strobe bit and writes it back three beats later, so a beat reads
-up to three banks and writes them back later.
+strobes that read one, in two bit-planes (S = 3) or three (S = 7). Bit-plane b
+of the index is held in the read's slot b. Plane 0 of the read writes the index
+directly. Every later plane reads the index of its beat, adds the strobe bit
+and writes it back three beats later, so a beat reads up to three banks and
+writes them back later.
 
 Reads of different contexts interleave beat by beat and a plane may be only one
 to three beats long, so a beat's reads can meet a pending write-back. The
@@ -972,5 +1058,204 @@ assembler compares every strobe beat with its pending write-backs. When a read
 needs a bank that a pending write-back needs in the same cycle, the input
 stalls (``fd_tready_o`` low) for that cycle. When a read is of the same slot and
 row as a pending write-back, the input stalls until the write-back has landed,
-so no strobe count is lost. The strobe count S and the LLR entries for S are
-taken from the read, not from the current register values.
+so no strobe count is lost. A long plane of one read sustains one beat a cycle.
+
+The strobe count S is stored with the read at its slot request and used for the
+assembly and, through the dispatch, for the LLR lookup, so later register
+writes do not change a read in flight. A wrong-length plane or an error beat in
+any plane ends the read as an error once all its planes, or the error beat,
+have arrived, with the same outcomes as a hard read. The zero count of a soft
+read is not used.
+
+The hard-read bit of a soft index i is 1 when i > S / 2 (integer division),
+which is the value that the middle strobe read.
+
+Soft decoder (``ks_soft_dec``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The soft decoder takes a ``soft_disp_t`` naming the context, the read's two or
+three slots, the strobe count, the profile with its load generation, the page
+type and the retention bucket. It fetches the circulant list of the profile
+when its copy differs in profile or generation, or was dropped by an
+invalidate. It fetches the ``llr_set_t`` of (profile, page type, bucket, S = 7)
+once per frame, when the frame starts loading, so an LLR write applies from
+the next frame. It loads the planes, frees each slot once loaded, decodes,
+reports a ``soft_result_t`` and, when the frame converged, streams the payload
+as ``payload_beat_t`` beats in the hard decoders' format. The handshake of a
+frame's result always completes before the first beat of its payload is
+offered. Settings (``SOFT_CTRL``) are taken when a frame starts.
+
+The decoding rule below is exact. All values are two's complement integers.
+
+* Channel value L(n) of bit n is entry i(n) of the LLR set, where i(n) is the
+  bit's soft index. A positive value favours 0. ``sat(v, M)`` clips v to
+  [-M, M].
+* The APP A(n) is 8 bits, kept in [-127, 127]. A check message R is 6 bits,
+  kept in [-31, 31]. At the frame start A(n) = L(n) and every message is 0.
+* The hard decision of bit n is 1 when A(n) < 0.
+* An iteration processes the block rows in order 0 to ``mb`` - 1. A block row
+  is processed as one layer: all its Z check rows use the APP as it stands at
+  the start of the block row. For check row k of block row r, its edges are the
+  circulants (r, c, s) of the row in load order, edge e touching bit
+  n(e) = c x Z + ((k + s) mod Z).
+* Phase one, for every edge: Q(e) = sat(A(n(e)) - R_old(e), 127). m1 is the
+  smallest |Q(e)|, e1 the first edge in load order with |Q(e)| = m1, and m2 the
+  smallest |Q(e)| over the other edges (127 when the row has one edge). The
+  sign product P is the XOR of the signs of every Q(e) (sign 1 when Q(e) < 0).
+* Normalization with the factor N of ``SOFT_CTRL`` (N / 16):
+  ``norm(m) = min(31, (m x N + 8) >> 4)``.
+* Phase two, for every edge: the magnitude is norm(m2) for e1 and norm(m1) for
+  the other edges, negative when P XOR sign(Q(e)) is 1, giving R_new(e). Then
+  A(n(e)) = sat(Q(e) + R_new(e), 127) and R_new(e) is kept as R_old(e) of the
+  next iteration.
+* The old message of an edge is rebuilt from the row's stored m1 and m2 after
+  normalization, the index of e1, P and the edge's stored sign of Q, so the
+  storage holds exactly the values above.
+
+Stopping is exact. For every check row the decoder takes the parity of the
+hard decisions of its bits as phase one reads them. An iteration is clean when
+every such parity is even and no hard decision changes at any phase-two write
+of the iteration, so the hard decisions at its end satisfy every check.
+
+1. With an iteration limit of 0 no iteration runs: the syndrome of the channel
+   decisions (sign of L) is computed, and the frame converges with 0
+   iterations when it is zero and fails otherwise.
+2. Otherwise iterations t = 1, 2 and so on run. After a clean iteration t the
+   frame converges with t iterations.
+3. When iteration t equals the limit and was not clean, the syndrome of the
+   final hard decisions is computed. The frame converges with t iterations when
+   it is zero and fails otherwise.
+
+.. list-table:: ``soft_result_t``
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``converged``
+     - 1 when the final hard decisions satisfy every check
+   * - ``iterations``
+     - t at the end
+   * - ``corrected``
+     - Number of bits n < N whose final hard decision differs from the
+       hard-read bit of its soft index
+   * - ``final_weight``
+     - Syndrome weight of the final hard decisions, 0 when converged
+
+The payload is bits 0 to K - 1 of the final hard decisions.
+
+With P lanes (``SOFT_LANES``), Z = m x Q where m is the smallest divisor of Z
+for which Q <= P. A block row is processed as m sub-layers of Q check rows that
+share no bits, which gives the same result as the rule above. Every Z that is
+a multiple of 16 from 32 to ``MAX_Z`` and every profile that fits the build's
+limits decodes, a fully dense 12 x 152 profile included.
+
+The profile unit answers a circulant list fetch with one ``circ_beat_t`` per
+circulant in load order, ``row_last`` on the last circulant of each block row
+and ``last`` on the final one, each carrying the profile's geometry and
+generation. It answers an LLR set request with the eight entries of the key a
+fixed number of cycles later, in order. For S = 3, entries 4 to 7 are not used.
+
+Threshold tracker (``ks_tracker``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker caches the last good offsets of 4,096 keys in 1,024 sets of four
+ways. A key is (die, block, wordline group, page type). With W =
+``TRACKER_SPLIT.WL_BITS`` and G = ``TRACKER_SPLIT.GROUP_SHIFT``, the wordline
+is row bits W - 1 to 0, the block is row bits 23 to W, and the wordline group
+is the wordline shifted right by G. The set is chosen from a fixed XOR fold of
+the key, so different keys can share a set.
+
+A lookup answers hit with the stored offsets, or miss. It raises the entry to
+most recently used. An update writes the key's entry, allocating the least
+recently used way of its set on a miss (an invalid way first). Lookups and
+updates are applied in arrival order, so a lookup after an update of the same
+key sees it. While ``TRACKER_CTRL.ENABLE`` is clear every lookup misses and
+updates are dropped. A clear invalidates every entry. While it runs,
+``TRACKER_STATUS.BUSY`` is set, lookups miss and updates are dropped. Every
+answered lookup counts one hit or one miss in the statistics.
+
+Recovery escalation
+~~~~~~~~~~~~~~~~~~~
+
+The recovery sequencer escalates a job whose read fails. The rule below is
+exact and the reference model follows it. A job has a read budget B
+(``READ_BUDGET``, taken when the job starts) and counts its own reads n. A
+read is one request whatever its strobe count. A hard read is decoded by a hard
+decoder, and it succeeds when the decode converges and the CRC of its payload
+matches. The score of a decoded hard read is its initial syndrome weight
+(``VALLEY_CTRL.SCORE`` = 0) or its ones balance |N - 2 x zeros|, where zeros
+counts the zeros among the N codeword bits of the plane (score 1). Lower is
+better. The best point is the offsets of the read with the lowest score so far,
+the earliest on a tie.
+
+0. **First read** at the tracker's offsets on a hit, else at the descriptor's.
+   An erased plane ends the job as ERASED. A success ends it OK.
+1. **History.** The key is looked up again. On a hit whose offsets differ from
+   the first read's, and with n < B, one read is made at those offsets.
+2. **Retry.** For entry e = 0 to ``RETRY_COUNT`` - 1 of the page type's table:
+   the step ends when B - n <= ``ValleyMin`` + 1 (``ValleyMin`` = 4). An entry
+   equal to the first read's offsets or to the history read's is skipped.
+   Otherwise one read is made at the entry.
+3. **Valley.** Let d = ``VALLEY_CTRL.STEP`` and let P + k denote P with k added
+   to each of its four offsets. A point is in range when each of its offsets is
+   within [``OFFSET_MIN``, ``OFFSET_MAX``]. A read is allowed while B - n > 1
+   and fewer than ``VALLEY_MAX`` valley reads were made. From the best point P
+   with score s, P - d is read when it is in range and a read is allowed, then
+   P + d likewise. If neither read scores below s, the step ends. Otherwise the
+   direction is the one of the lower score (minus on a tie), P becomes that
+   point, and the walk goes on: P + d or P - d in that direction is read when
+   it is in range and a read is allowed, and P moves there when its score is
+   below the score at P, else the step ends. The step also ends at a point out
+   of range or when no read is allowed.
+4. **Soft read.** With n < B, one read with S = ``SOFT_READ.STROBES`` strobes
+   and ``SOFT_READ.SPACING`` spacing, centered on the best point. Its slots
+   are reserved together in the recovery class.
+5. **Soft decode.** The soft read is decoded by the soft decoder. It succeeds
+   when the frame converges and the CRC matches.
+6. **Stripe rebuild** when the descriptor names a stripe, else the job ends
+   UNCORRECTABLE.
+
+A success at any step ends the job OK with that step. A step with nothing to
+do is skipped. When the budget runs out, the job goes to step 6. The
+completion's ``offsets`` are those of the read that was decoded last (the
+center of a soft read), and ``reads`` is n. A read that ends with a flash error
+or a timeout ends the job as FLASH_ERROR with the step of that read, unless the
+descriptor names a stripe, in which case it goes to step 6.
+
+After a success at steps 1 to 5, the tracker entry of the job's key is written
+with the offsets of the successful read.
+
+Per-die fairness: a host context enters recovery when its first read fails.
+At most ``RECOVERY_PER_DIE`` host contexts of one die are in recovery at once,
+and a context that fails while its die is full waits, in the order of its
+failure, until a place of its die frees. A context leaves recovery when its job
+ends or when it reaches stripe rebuild. Member contexts run the same steps
+except rebuild, outside the per-die count.
+
+Stripe rebuild (``ks_stripe``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Stripe rebuild serves one stripe job at a time, and later stripe jobs wait in
+the order they reach it. For a job with stripe width W and member index j,
+every member k other than j is read on die ``stripe_first_die`` + k with the
+job's row, codeword index, page type, profile, retention bucket and offsets.
+Each member takes a member context from the intake, which acquires the
+profile for it and sends it to the recovery sequencer as a job of its own. A
+member runs the escalation steps 0 to 5. Its payload is not written to buffer
+memory: the post-decode check passes it to the stripe unit with its CRC
+outcome, and only a payload whose CRC matched enters the accumulator.
+
+The data parts (payload less the CRC field) of all W members XOR to zero, and
+every member carries its own valid CRC. The rebuilt data part is the XOR of
+the W - 1 members' data parts, and its CRC field is the XOR of their CRC fields,
+XORed with the CRC-32 of an all-zero data part when W is odd. The stripe unit
+checks the rebuilt CRC before it sends the payload, which is then written
+through the post-decode check like a decoded one, and the job completes OK
+with step ``stripe``. A rebuilt payload that fails its check ends the job
+UNCORRECTABLE (``ErrRebuildCrc``).
+
+When a second member fails (the job's own codeword being the first), the job
+ends UNCORRECTABLE at once (``ErrStripeMembers``). The members still running
+are told to stop: each ends at its next decision point without a further read,
+its outstanding read drains, and its context and profile use are held until
+then. Their results are discarded.

@@ -17,6 +17,12 @@ package ks_pkg;
   localparam int unsigned MaxStripe = 32;
   localparam int unsigned MaxCircPerCol = 4;
   localparam int unsigned MaxReadSlots = 3;
+  localparam int unsigned NumPageTypes = 4;
+  localparam int unsigned NumRetry = 8;
+  localparam int unsigned TrackerEntries = 4096;
+  localparam int unsigned TrackerWays = 4;
+  localparam int unsigned ReadBudgetMax = 12;
+  localparam int unsigned ValleyMin = 4;
 
   // Widths
   localparam int unsigned BeatW = 256;
@@ -54,6 +60,14 @@ package ks_pkg;
   localparam int unsigned ZeroCountW = 16;
   localparam int unsigned ThreshW = 4;
   localparam int unsigned LlrW = 5;
+  localparam int unsigned SoftIndexW = 3;
+  localparam int unsigned MsgW = 6;
+  localparam int unsigned AppW = 8;
+  localparam int unsigned NormW = 5;
+  localparam int unsigned ScoreW = 16;
+  localparam int unsigned SplitW = 5;
+  localparam int unsigned PerDieW = 4;
+  localparam int unsigned StatW = 32;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned AxiIdW = 4;
   localparam int unsigned ErrInfoW = 24;
@@ -84,8 +98,32 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrErasedThresh = 12'h090;
   localparam logic [ApbAddrW-1:0] AddrReadTimeout = 12'h094;
   localparam logic [ApbAddrW-1:0] AddrSlotReserve = 12'h098;
+  localparam logic [ApbAddrW-1:0] AddrSoftCtrl = 12'h08C;
+  localparam logic [ApbAddrW-1:0] AddrReadBudget = 12'h0A0;
+  localparam logic [ApbAddrW-1:0] AddrRetryCount = 12'h0A4;
+  localparam logic [ApbAddrW-1:0] AddrValleyCtrl = 12'h0A8;
+  localparam logic [ApbAddrW-1:0] AddrValleyRange = 12'h0AC;
+  localparam logic [ApbAddrW-1:0] AddrRecoveryPerDie = 12'h0B0;
+  localparam logic [ApbAddrW-1:0] AddrSoftRead = 12'h0B4;
+  localparam logic [ApbAddrW-1:0] AddrTrackerCtrl = 12'h0C0;
+  localparam logic [ApbAddrW-1:0] AddrTrackerSplit = 12'h0C4;
+  localparam logic [ApbAddrW-1:0] AddrTrackerStatus = 12'h0C8;
+  localparam logic [ApbAddrW-1:0] AddrRetryTable = 12'h100;
   localparam logic [ApbAddrW-1:0] AddrErrlogData = 12'h200;
   localparam logic [ApbAddrW-1:0] AddrErrlogStatus = 12'h204;
+  localparam logic [ApbAddrW-1:0] AddrStatCplBase = 12'h300;
+  localparam logic [ApbAddrW-1:0] AddrStatStepBase = 12'h320;
+  localparam logic [ApbAddrW-1:0] AddrStatReads = 12'h340;
+  localparam logic [ApbAddrW-1:0] AddrStatSoftReads = 12'h344;
+  localparam logic [ApbAddrW-1:0] AddrStatHardIter = 12'h348;
+  localparam logic [ApbAddrW-1:0] AddrStatHardCorr = 12'h34C;
+  localparam logic [ApbAddrW-1:0] AddrStatSoftIter = 12'h350;
+  localparam logic [ApbAddrW-1:0] AddrStatSoftCorr = 12'h354;
+  localparam logic [ApbAddrW-1:0] AddrStatRebuilds = 12'h358;
+  localparam logic [ApbAddrW-1:0] AddrStatTrackerHits = 12'h35C;
+  localparam logic [ApbAddrW-1:0] AddrStatTrackerMisses = 12'h360;
+  localparam logic [ApbAddrW-1:0] AddrStatTimeouts = 12'h364;
+  localparam logic [ApbAddrW-1:0] AddrStatClear = 12'h3F0;
 
   typedef logic [TagW-1:0] tag_t;
   typedef logic [CtxW-1:0] ctx_t;
@@ -141,6 +179,8 @@ package ks_pkg;
     ErrReadTimeout = 8'h05,
     ErrWriteResponse = 8'h06,
     ErrDescriptor = 8'h07,
+    ErrStripeMembers = 8'h08,
+    ErrRebuildCrc = 8'h09,
     ErrProfileBusy = 8'h10,
     ErrProfileGeometry = 8'h11,
     ErrProfileEntry = 8'h12,
@@ -332,6 +372,7 @@ package ks_pkg;
   // Staging read port of a decoder
   typedef struct packed {
     slot_t slot;
+    logic [1:0] plane;
     logic [BeatIndexW-1:0] beat;
   } stg_read_t;
 
@@ -359,6 +400,162 @@ package ks_pkg;
     tag_t tag;
     desc_cause_e cause;
   } desc_reject_t;
+
+
+  // Soft decoder dispatch: bit-plane b of the soft index is in slot[b]
+  typedef struct packed {
+    ctx_t ctx;
+    slot_t [MaxReadSlots-1:0] slot;
+    logic [StrobeW-1:0] strobes;
+    profile_t profile;
+    gen_t gen;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+  } soft_disp_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic converged;
+    logic [IterW-1:0] iterations;
+    logic [CorrW-1:0] corrected;
+    logic [SyndW-1:0] final_weight;
+  } soft_result_t;
+
+  // Circulant list beat, one per circulant in load order
+  typedef struct packed {
+    profile_t profile;
+    gen_t gen;
+    geom_t geom;
+    block_row_t row;
+    block_col_t col;
+    shift_t shift;
+    logic row_last;
+    logic last;
+  } circ_beat_t;
+
+  // LLR set of one (profile, page type, bucket, strobe count)
+  typedef struct packed {
+    profile_t profile;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+    logic seven;
+  } llr_key_t;
+
+  typedef logic signed [LlrW-1:0] llr_t;
+  typedef llr_t [(1 << SoftIndexW)-1:0] llr_set_t;
+
+  // Threshold tracker lookup, answer and update
+  typedef struct packed {
+    ctx_t ctx;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
+  } trk_lookup_t;
+
+  typedef struct packed {
+    ctx_t ctx;
+    logic hit;
+    offsets_t offsets;
+  } trk_answer_t;
+
+  typedef struct packed {
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
+    offsets_t offsets;
+  } trk_update_t;
+
+  // Stripe member job from stripe rebuild to intake, and the context it got
+  typedef struct packed {
+    logic [MemberW-1:0] member;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [CwIndexW-1:0] cw_index;
+    logic [PageTypeW-1:0] page_type;
+    profile_t profile;
+    logic [BucketW-1:0] bucket;
+    offsets_t offsets;
+  } member_req_t;
+
+  typedef struct packed {
+    logic [MemberW-1:0] member;
+    ctx_t ctx;
+  } member_gnt_t;
+
+  // Member payload CRC outcome from the post-decode check
+  typedef struct packed {
+    ctx_t ctx;
+    logic crc_ok;
+  } member_crc_t;
+
+  // Stripe rebuild outcome to recovery; a rebuilt payload follows an ok
+  typedef struct packed {
+    ctx_t ctx;
+    logic ok;
+  } stripe_result_t;
+
+  // Valley search score
+  typedef enum logic {
+    ScoreSyndrome = 1'b0,
+    ScoreBalance  = 1'b1
+  } score_sel_e;
+
+  typedef offsets_t [NumRetry-1:0] retry_page_t;
+  typedef retry_page_t [NumPageTypes-1:0] retry_table_t;
+
+  // Soft decoder settings
+  typedef struct packed {
+    logic [IterW-1:0] max_iter;
+    logic [NormW-1:0] norm;
+  } soft_cfg_t;
+
+  // Recovery policy settings
+  typedef struct packed {
+    logic [ReadsW-1:0] read_budget;
+    logic [ReadsW-1:0] retry_count;
+    logic [ReadsW-1:0] valley_max;
+    logic [OffsetW-1:0] valley_step;
+    score_sel_e score_sel;
+    offset_t offset_min;
+    offset_t offset_max;
+    logic [PerDieW-1:0] per_die;
+    logic [StrobeW-1:0] soft_strobes;
+    logic [SpacingW-1:0] soft_spacing;
+    retry_table_t retry;
+  } rec_cfg_t;
+
+  // Threshold tracker settings
+  typedef struct packed {
+    logic enable;
+    logic [SplitW-1:0] wl_bits;
+    logic [SplitW-1:0] group_shift;
+  } trk_cfg_t;
+
+  // Statistics events of one cycle
+  typedef struct packed {
+    logic cpl;
+    status_e status;
+    step_e step;
+    logic read;
+    logic soft_read;
+    logic hard_dec;
+    logic soft_dec;
+    logic [IterW-1:0] iterations;
+    logic [CorrW-1:0] corrected;
+    logic rebuild;
+    logic tracker_hit;
+    logic tracker_miss;
+    logic read_timeout;
+  } stat_evt_t;
+
+  // Decode statistics from recovery, one decode result a cycle at most
+  typedef struct packed {
+    logic hard_dec;
+    logic soft_dec;
+    logic [IterW-1:0] iterations;
+    logic [CorrW-1:0] corrected;
+    logic read_timeout;
+  } rec_stat_t;
 
   // Error log entry
   typedef struct packed {

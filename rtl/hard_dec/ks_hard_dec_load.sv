@@ -156,7 +156,7 @@ module ks_hard_dec_load
   end
 
   assign rd_req_valid_o = req_valid_q;
-  assign rd_req_o = '{slot: slot_q, beat: req_beat_q};
+  assign rd_req_o = '{slot: slot_q, plane: '0, beat: req_beat_q};
   assign free_valid_o = free_valid_q;
   assign free_slot_o = slot_q;
 
