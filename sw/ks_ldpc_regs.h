@@ -7,7 +7,8 @@
  * Offsets are byte addresses in the APB window. Masks are in place, so a
  * field is (value & MASK) >> SHIFT. A register whose reset value depends on
  * the build has one value for the enterprise build (_ENT) and one for the
- * client build (_CLI). Write-only registers read 0.
+ * client build (_CLI). Write-only registers read 0. A register array has a
+ * _COUNT of 32-bit registers from its _OFFSET on, one every 4 bytes.
  */
 
 /* Identification and capabilities */
@@ -173,6 +174,97 @@
 #define KS_LDPC_SLOT_RESERVE_MEMBER_SHIFT    16u
 #define KS_LDPC_SLOT_RESERVE_MEMBER_MASK     0x01FF0000u
 
+/* Soft decoder, the normalization factor is NORM / 16 */
+#define KS_LDPC_SOFT_CTRL_OFFSET             0x08Cu
+#define KS_LDPC_SOFT_CTRL_RESET              0x00000C14u
+#define KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT     0u
+#define KS_LDPC_SOFT_CTRL_MAX_ITER_MASK      0x000000FFu
+#define KS_LDPC_SOFT_CTRL_NORM_SHIFT         8u
+#define KS_LDPC_SOFT_CTRL_NORM_MASK          0x00001F00u
+#define KS_LDPC_SOFT_CTRL_NORM_MAX           16u
+
+/* Recovery policy */
+#define KS_LDPC_READ_BUDGET_OFFSET           0x0A0u
+#define KS_LDPC_READ_BUDGET_RESET            0x0000000Cu
+#define KS_LDPC_READ_BUDGET_READS_SHIFT      0u
+#define KS_LDPC_READ_BUDGET_READS_MASK       0x0000000Fu
+#define KS_LDPC_READ_BUDGET_READS_MAX        12u
+
+#define KS_LDPC_RETRY_COUNT_OFFSET           0x0A4u
+#define KS_LDPC_RETRY_COUNT_RESET            0x00000008u
+#define KS_LDPC_RETRY_COUNT_ENTRIES_SHIFT    0u
+#define KS_LDPC_RETRY_COUNT_ENTRIES_MASK     0x0000000Fu
+#define KS_LDPC_RETRY_COUNT_ENTRIES_MAX      8u
+
+#define KS_LDPC_VALLEY_CTRL_OFFSET           0x0A8u
+#define KS_LDPC_VALLEY_CTRL_RESET            0x00010208u
+#define KS_LDPC_VALLEY_CTRL_MAX_SHIFT        0u
+#define KS_LDPC_VALLEY_CTRL_MAX_MASK         0x0000000Fu
+#define KS_LDPC_VALLEY_CTRL_STEP_SHIFT       8u
+#define KS_LDPC_VALLEY_CTRL_STEP_MASK        0x0000FF00u
+#define KS_LDPC_VALLEY_CTRL_SCORE_SHIFT      16u
+#define KS_LDPC_VALLEY_CTRL_SCORE_MASK       0x00010000u
+#define KS_LDPC_VALLEY_CTRL_STEP_MAX         127u
+#define KS_LDPC_VALLEY_SCORE_SYNDROME        0u
+#define KS_LDPC_VALLEY_SCORE_BALANCE         1u
+
+/* Signed offset range of a valley read, MIN at most MAX */
+#define KS_LDPC_VALLEY_RANGE_OFFSET          0x0ACu
+#define KS_LDPC_VALLEY_RANGE_RESET           0x00003FC0u
+#define KS_LDPC_VALLEY_RANGE_MIN_SHIFT       0u
+#define KS_LDPC_VALLEY_RANGE_MIN_MASK        0x000000FFu
+#define KS_LDPC_VALLEY_RANGE_MAX_SHIFT       8u
+#define KS_LDPC_VALLEY_RANGE_MAX_MASK        0x0000FF00u
+
+#define KS_LDPC_RECOVERY_PER_DIE_OFFSET      0x0B0u
+#define KS_LDPC_RECOVERY_PER_DIE_RESET       0x00000004u
+#define KS_LDPC_RECOVERY_PER_DIE_CONTEXTS_SHIFT 0u
+#define KS_LDPC_RECOVERY_PER_DIE_CONTEXTS_MASK  0x0000000Fu
+
+/* Soft read, STROBES is 3 or 7 */
+#define KS_LDPC_SOFT_READ_OFFSET             0x0B4u
+#define KS_LDPC_SOFT_READ_RESET              0x00000207u
+#define KS_LDPC_SOFT_READ_STROBES_SHIFT      0u
+#define KS_LDPC_SOFT_READ_STROBES_MASK       0x00000007u
+#define KS_LDPC_SOFT_READ_SPACING_SHIFT      8u
+#define KS_LDPC_SOFT_READ_SPACING_MASK       0x00000F00u
+
+/* Threshold tracker, a write of 1 to CLEAR invalidates every entry */
+#define KS_LDPC_TRACKER_CTRL_OFFSET          0x0C0u
+#define KS_LDPC_TRACKER_CTRL_RESET           0x00000001u
+#define KS_LDPC_TRACKER_CTRL_ENABLE_SHIFT    0u
+#define KS_LDPC_TRACKER_CTRL_ENABLE_MASK     0x00000001u
+#define KS_LDPC_TRACKER_CTRL_CLEAR_SHIFT     1u
+#define KS_LDPC_TRACKER_CTRL_CLEAR_MASK      0x00000002u
+
+/* Row split of a tracker key, GROUP_SHIFT at most WL_BITS */
+#define KS_LDPC_TRACKER_SPLIT_OFFSET         0x0C4u
+#define KS_LDPC_TRACKER_SPLIT_RESET          0x0000030Au
+#define KS_LDPC_TRACKER_SPLIT_WL_BITS_SHIFT  0u
+#define KS_LDPC_TRACKER_SPLIT_WL_BITS_MASK   0x0000001Fu
+#define KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_SHIFT 8u
+#define KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_MASK  0x00001F00u
+#define KS_LDPC_TRACKER_SPLIT_WL_BITS_MAX    23u
+
+#define KS_LDPC_TRACKER_STATUS_OFFSET        0x0C8u
+#define KS_LDPC_TRACKER_STATUS_RESET         0x00000000u
+#define KS_LDPC_TRACKER_STATUS_BUSY_SHIFT    0u
+#define KS_LDPC_TRACKER_STATUS_BUSY_MASK     0x00000001u
+
+/* Retry table, entry e of page type p is register 8p + e, offset i in byte i */
+#define KS_LDPC_RETRY_TABLE_OFFSET           0x100u
+#define KS_LDPC_RETRY_TABLE_RESET            0x00000000u
+#define KS_LDPC_RETRY_TABLE_COUNT            32u
+#define KS_LDPC_RETRY_TABLE_PAGE_ENTRIES     8u
+#define KS_LDPC_RETRY_TABLE_OFFSET0_SHIFT    0u
+#define KS_LDPC_RETRY_TABLE_OFFSET0_MASK     0x000000FFu
+#define KS_LDPC_RETRY_TABLE_OFFSET1_SHIFT    8u
+#define KS_LDPC_RETRY_TABLE_OFFSET1_MASK     0x0000FF00u
+#define KS_LDPC_RETRY_TABLE_OFFSET2_SHIFT    16u
+#define KS_LDPC_RETRY_TABLE_OFFSET2_MASK     0x00FF0000u
+#define KS_LDPC_RETRY_TABLE_OFFSET3_SHIFT    24u
+#define KS_LDPC_RETRY_TABLE_OFFSET3_MASK     0xFF000000u
+
 /* Error log, a read of ERRLOG_DATA removes the entry */
 #define KS_LDPC_ERRLOG_DATA_OFFSET           0x200u
 #define KS_LDPC_ERRLOG_DATA_RESET            0x00000000u
@@ -190,6 +282,41 @@
 
 #define KS_LDPC_ERRLOG_DEPTH                 32u
 
+/* Statistics, 32-bit saturating counters. STAT_CPL is indexed by completion
+ * status and STAT_STEP by the step of an OK completion. */
+#define KS_LDPC_STAT_CPL_OFFSET              0x300u
+#define KS_LDPC_STAT_CPL_RESET               0x00000000u
+#define KS_LDPC_STAT_CPL_COUNT               6u
+#define KS_LDPC_STAT_STEP_OFFSET             0x320u
+#define KS_LDPC_STAT_STEP_RESET              0x00000000u
+#define KS_LDPC_STAT_STEP_COUNT              7u
+#define KS_LDPC_STAT_READS_OFFSET            0x340u
+#define KS_LDPC_STAT_READS_RESET             0x00000000u
+#define KS_LDPC_STAT_SOFT_READS_OFFSET       0x344u
+#define KS_LDPC_STAT_SOFT_READS_RESET        0x00000000u
+#define KS_LDPC_STAT_HARD_ITER_OFFSET        0x348u
+#define KS_LDPC_STAT_HARD_ITER_RESET         0x00000000u
+#define KS_LDPC_STAT_HARD_CORR_OFFSET        0x34Cu
+#define KS_LDPC_STAT_HARD_CORR_RESET         0x00000000u
+#define KS_LDPC_STAT_SOFT_ITER_OFFSET        0x350u
+#define KS_LDPC_STAT_SOFT_ITER_RESET         0x00000000u
+#define KS_LDPC_STAT_SOFT_CORR_OFFSET        0x354u
+#define KS_LDPC_STAT_SOFT_CORR_RESET         0x00000000u
+#define KS_LDPC_STAT_REBUILDS_OFFSET         0x358u
+#define KS_LDPC_STAT_REBUILDS_RESET          0x00000000u
+#define KS_LDPC_STAT_TRACKER_HITS_OFFSET     0x35Cu
+#define KS_LDPC_STAT_TRACKER_HITS_RESET      0x00000000u
+#define KS_LDPC_STAT_TRACKER_MISSES_OFFSET   0x360u
+#define KS_LDPC_STAT_TRACKER_MISSES_RESET    0x00000000u
+#define KS_LDPC_STAT_TIMEOUTS_OFFSET         0x364u
+#define KS_LDPC_STAT_TIMEOUTS_RESET          0x00000000u
+
+/* A write of 1 to ALL clears every counter */
+#define KS_LDPC_STAT_CLEAR_OFFSET            0x3F0u
+#define KS_LDPC_STAT_CLEAR_RESET             0x00000000u
+#define KS_LDPC_STAT_CLEAR_ALL_SHIFT         0u
+#define KS_LDPC_STAT_CLEAR_ALL_MASK          0x00000001u
+
 /* Error log codes */
 #define KS_LDPC_ERR_STALE_BEAT               0x01u
 #define KS_LDPC_ERR_UNEXPECTED_BEAT          0x02u
@@ -198,6 +325,8 @@
 #define KS_LDPC_ERR_READ_TIMEOUT             0x05u
 #define KS_LDPC_ERR_WRITE_RESPONSE           0x06u
 #define KS_LDPC_ERR_DESCRIPTOR               0x07u
+#define KS_LDPC_ERR_STRIPE_MEMBERS           0x08u
+#define KS_LDPC_ERR_REBUILD_CRC              0x09u
 #define KS_LDPC_ERR_PROFILE_BUSY             0x10u
 #define KS_LDPC_ERR_PROFILE_GEOMETRY         0x11u
 #define KS_LDPC_ERR_PROFILE_ENTRY            0x12u

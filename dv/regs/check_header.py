@@ -1,18 +1,20 @@
 #!/usr/bin/env python3
 """Extract the register map from the C header for the header testbench.
 
-Usage: check_header.py HEADER BUILD OUT_SVH
+Usage: check_header.py HEADER PKG BUILD OUT_SVH
 
 Checks the header on its own (aligned unique offsets, masks that match their
-shifts and do not overlap, reset values inside their fields), then writes an
-SV include with every offset, its reset value for BUILD (ent or cli) and the
-header's codes, for the testbench to compare against the RTL.
+shifts and do not overlap, reset values inside their fields), matches every
+register with an address of the package PKG and back, then writes an SV
+include with every register, its reset value for BUILD (ent or cli), every
+header define and the checks of the codes and addresses against the package.
 """
 
 import re
 import sys
 
 DEFINE = re.compile(r"^#define\s+(KS_LDPC_\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)u?\s*$")
+ADDR = re.compile(r"^\s*localparam\s+logic\s+\[ApbAddrW-1:0\]\s+(Addr\w+)\s*=\s*12'h([0-9A-Fa-f]+);")
 GUARD = re.compile(r"^#(ifndef|define|endif)\s*(/\*.*\*/)?\s*(KS_LDPC_REGS_H)?\s*(/\*.*\*/)?\s*$")
 
 # Header prefixes of constants and the ks_pkg enum prefixes they must match
@@ -29,10 +31,10 @@ def camel(words):
 
 
 def main():
-    if len(sys.argv) != 4:
-        print("usage: check_header.py HEADER BUILD OUT_SVH")
+    if len(sys.argv) != 5:
+        print("usage: check_header.py HEADER PKG BUILD OUT_SVH")
         return 2
-    header, build, out_svh = sys.argv[1:]
+    header, pkg, build, out_svh = sys.argv[1:]
     suffix = "_RESET_" + build.upper()
 
     passed = 0
@@ -87,6 +89,35 @@ def main():
     result(len(registers) > 0, "no registers found")
     print(f"header: {len(registers)} registers for build {build}")
 
+    # Match the registers with the package addresses both ways
+    addresses = {}
+    for line in open(pkg, encoding="ascii"):
+        match = ADDR.match(line)
+        if match:
+            addresses[match.group(1)] = int(match.group(2), 16)
+    result(len(addresses) > 0, f"no register addresses found in {pkg}")
+    address_checks = []
+    for reg, offset, _ in registers:
+        base = "Addr" + camel(reg[len("KS_LDPC_"):])
+        names = [n for n in (base, base + "Base") if n in addresses]
+        result(len(names) == 1, f"{reg} has no address in the package")
+        if names:
+            address_checks.append((reg + "_OFFSET", names[0], offset))
+    matched = {name for _, name, _ in address_checks}
+    for name in addresses:
+        result(name in matched, f"package address {name} has no register in the header")
+
+    # Expand register arrays into their registers
+    expanded = []
+    for reg, offset, reset in registers:
+        count = defines.get(reg + "_COUNT", 1)
+        result(count >= 1, f"{reg}_COUNT is zero")
+        for i in range(count):
+            name = f"{reg}[{i}]" if reg + "_COUNT" in defines else reg
+            expanded.append((name, offset + 4 * i, reset))
+    registers = expanded
+    print(f"header: {len(registers)} registers with the arrays expanded")
+
     # Check offsets
     offsets = [offset for _, offset, _ in registers]
     result(len(set(offsets)) == len(offsets), "duplicate offsets")
@@ -95,6 +126,7 @@ def main():
 
     # Check the fields of each register against its reset value
     for reg, offset, reset in registers:
+        reg = reg.split("[")[0]
         union = 0
         fields = [n[len(reg) + 1 : -len("_MASK")] for n in defines
                   if n.startswith(reg + "_") and n.endswith("_MASK")
@@ -125,9 +157,13 @@ def main():
         out.write(",\n".join(f"  32'h{r:08x}" for _, _, r in registers) + "\n};\n")
         out.write("localparam string RegName[NumRegs] = '{\n")
         out.write(",\n".join(f'  "{n}"' for n, _, _ in registers) + "\n};\n")
+        for name, value in defines.items():
+            out.write(f"localparam logic [31:0] {name} = 32'h{value:08x};\n")
         out.write("task automatic check_constants();\n")
         for name, enum_name, value in constants:
             out.write(f'  check_constant("{name}", 32\'({enum_name}), 32\'h{value:x});\n')
+        for name, addr_name, value in address_checks:
+            out.write(f'  check_constant("{name}", 32\'({addr_name}), 32\'h{value:x});\n')
         out.write("endtask\n")
 
     print(f"header {build}: {passed} passed, {failed} failed")

@@ -9,9 +9,12 @@ rtl=(
   rtl/ks_pkg.sv
   rtl/lib/ks_ram_sp.sv
   rtl/lib/ks_rr_arb.sv
+  rtl/regs/ks_regs_stat.sv
+  rtl/regs/ks_regs_log.sv
   rtl/regs/ks_regs.sv
   rtl/profile/ks_profile.sv
   rtl/profile/ks_profile_fetch.sv
+  rtl/profile/ks_profile_list.sv
   rtl/profile/ks_profile_llr.sv
 )
 
@@ -51,7 +54,7 @@ for build in ent cli; do
   echo "parameters: ${params[*]}"
 
   # Check the header and extract its values
-  python3 dv/regs/check_header.py sw/ks_ldpc_regs.h "$build" "$dir/regs_expected.svh" \
+  python3 dv/regs/check_header.py sw/ks_ldpc_regs.h rtl/ks_pkg.sv "$build" "$dir/regs_expected.svh" \
     2>&1 | tee "$dir/header.log"
   count "$dir/header.log"
   if [[ ! -s "$dir/regs_expected.svh" ]]; then
@@ -62,7 +65,7 @@ for build in ent cli; do
 
   # Build and run the testbench from random initial state
   echo "building testbench"
-  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 \
+  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -j 2 \
       -Wno-fatal -Irtl/lib -I"$dir" -Mdir "$dir/obj" -o sim "${params[@]}" \
       "${rtl[@]}" dv/regs/tb_regs_header.sv --top-module tb_regs_header \
       > "$dir/build.log" 2>&1; then
@@ -71,7 +74,8 @@ for build in ent cli; do
     total_fail=$((total_fail + 1))
     continue
   fi
-  timeout 300 "$dir/obj/sim" +verilator+rand+reset+2 2>&1 | tee "$dir/sim.log"
+  timeout 300 "$dir/obj/sim" +verilator+rand+reset+2 +verilator+seed+301 +seed=301 2>&1 |
+    tee "$dir/sim.log" | grep -E "^\[|FAIL|passed"
   count "$dir/sim.log"
 done
 

@@ -1,5 +1,8 @@
 // Register header testbench
 
+// Model state is updated with blocking assignments in clocked processes
+/* verilator lint_off BLKSEQ */
+
 `timescale 1ns / 1ps
 
 module tb_regs_header;
@@ -13,33 +16,53 @@ module tb_regs_header;
   parameter int unsigned NUM_SLOTS = 272;
   parameter int unsigned NUM_DIES = 128;
 
-  localparam int unsigned TimeoutCycles = 200000;
+  localparam longint unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned NumCounters = 23;
+  localparam logic [31:0] StatMax = 32'hFFFF_FFFF;
+  localparam int unsigned ProfileSource = 2;
 
-  int passed = 0;
-  int failed = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
-      $display("PASS %s", what);
     end else begin
       failed++;
       $display("FAIL %s", what);
     end
-  endtask
+  endfunction
 
-  task automatic check_constant(input string name, input logic [31:0] rtl,
-                                input logic [31:0] header);
+  function automatic void check_constant(input string name, input logic [31:0] rtl,
+                                         input logic [31:0] header);
     check(rtl === header, $sformatf("%s: header 0x%0h, ks_pkg 0x%0h", name, header, rtl));
-  endtask
+  endfunction
 
   `include "regs_expected.svh"
 
+  // Place a value in a header field
+  function automatic logic [31:0] put(input logic [31:0] value, input logic [31:0] mask,
+                                      input logic [31:0] shift);
+    return (value << shift) & mask;
+  endfunction
+
+  function automatic logic [31:0] get(input logic [31:0] word, input logic [31:0] mask,
+                                      input logic [31:0] shift);
+    return (word & mask) >> shift;
+  endfunction
+
+  // Clock, reset and cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
   always #1 clk = !clk;
 
-  // APB requester
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // APB requester, driven on the falling edge
   logic [ApbAddrW-1:0] paddr = '0;
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -50,6 +73,12 @@ module tb_regs_header;
   logic pslverr;
 
   cfg_t cfg;
+  soft_cfg_t soft_cfg;
+  rec_cfg_t rec_cfg;
+  trk_cfg_t trk_cfg;
+  logic trk_clear;
+  logic trk_busy = 1'b0;
+  stat_evt_t stat = '0;
   status_t status;
   logic prof_req_valid;
   reg_req_t prof_req;
@@ -60,6 +89,8 @@ module tb_regs_header;
   logic irq;
   logic [NumErrSources-1:0] err_valid;
   err_t [NumErrSources-1:0] err;
+  logic [NumErrSources-1:0] src_valid = '0;
+  err_t [NumErrSources-1:0] src_err = '0;
 
   // Show the status of an idle block after reset
   assign status = '{
@@ -70,10 +101,12 @@ module tb_regs_header;
       };
 
   always_comb begin
-    err_valid = '0;
-    err = '0;
-    err_valid[2] = prof_err_valid;
-    err[2] = prof_err;
+    err_valid = src_valid;
+    err = src_err;
+    if (prof_err_valid) begin
+      err_valid[ProfileSource] = 1'b1;
+      err[ProfileSource] = prof_err;
+    end
   end
 
   ks_regs #(
@@ -98,7 +131,13 @@ module tb_regs_header;
       .prdata_o        (prdata),
       .pslverr_o       (pslverr),
       .cfg_o           (cfg),
+      .soft_cfg_o      (soft_cfg),
+      .rec_cfg_o       (rec_cfg),
+      .trk_cfg_o       (trk_cfg),
+      .trk_clear_o     (trk_clear),
       .status_i        (status),
+      .trk_busy_i      (trk_busy),
+      .stat_i          (stat),
       .prof_req_valid_o(prof_req_valid),
       .prof_req_o      (prof_req),
       .prof_rsp_valid_i(prof_rsp_valid),
@@ -112,91 +151,730 @@ module tb_regs_header;
       .MAX_Z        (MAX_Z),
       .NUM_MAP_PORTS(NUM_HARD_DEC)
   ) u_profile (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .reg_req_valid_i  (prof_req_valid),
-      .reg_req_i        (prof_req),
-      .reg_rsp_valid_o  (prof_rsp_valid),
-      .reg_rsp_o        (prof_rsp),
-      .acq_valid_i      (1'b0),
-      .acq_ready_o      (),
-      .acq_profile_i    ('0),
-      .acq_rsp_valid_o  (),
-      .acq_rsp_o        (),
-      .rel_valid_i      (1'b0),
-      .rel_ready_o      (),
-      .rel_profile_i    ('0),
-      .map_req_valid_i  ('0),
-      .map_req_ready_o  (),
-      .map_req_profile_i('0),
-      .map_valid_o      (),
-      .map_ready_i      ('0),
-      .map_o            (),
-      .err_valid_o      (prof_err_valid),
-      .err_o            (prof_err)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .reg_req_valid_i   (prof_req_valid),
+      .reg_req_i         (prof_req),
+      .reg_rsp_valid_o   (prof_rsp_valid),
+      .reg_rsp_o         (prof_rsp),
+      .acq_valid_i       (1'b0),
+      .acq_ready_o       (),
+      .acq_profile_i     ('0),
+      .acq_rsp_valid_o   (),
+      .acq_rsp_o         (),
+      .rel_valid_i       (1'b0),
+      .rel_ready_o       (),
+      .rel_profile_i     ('0),
+      .map_req_valid_i   ('0),
+      .map_req_ready_o   (),
+      .map_req_profile_i ('0),
+      .map_valid_o       (),
+      .map_ready_i       ('0),
+      .map_o             (),
+      .list_req_valid_i  (1'b0),
+      .list_req_ready_o  (),
+      .list_req_profile_i('0),
+      .list_valid_o      (),
+      .list_ready_i      (1'b0),
+      .list_o            (),
+      .llr_req_valid_i   (1'b0),
+      .llr_req_ready_o   (),
+      .llr_req_i         ('0),
+      .llr_rsp_valid_o   (),
+      .llr_rsp_o         (),
+      .inval_valid_o     (),
+      .inval_profile_o   (),
+      .err_valid_o       (prof_err_valid),
+      .err_o             (prof_err)
   );
 
-  // Run one read, starting with the setup phase in the current cycle. The
-  // select stays high for a following access, because Verilator applies two
-  // nonblocking writes of one variable in one time step out of order after a
-  // resumed event control.
-  task automatic apb_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data,
-                          output logic error);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= addr;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
+  // Run one access from a falling edge, with the setup phase in the current
+  // cycle. The transfer ends in the cycle whose pready_o is seen high.
+  longint unsigned ready_cycle;
+
+  task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output bit error);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
     while (!pready) begin
-      @(posedge clk);
+      @(negedge clk);
     end
-    data  = prdata;
+    ready_cycle = cycle;
+    rdata = prdata;
     error = pslverr;
+
+    // Leave the access phase in the next cycle
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
   endtask
 
-  initial begin
+  task automatic apb_idle();
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    bit error;
+    apb(1'b0, addr, '0, data, error);
+    check(!error, $sformatf("read of 0x%03h without PSLVERR", addr));
+  endtask
+
+  task automatic reg_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit error;
+    apb(1'b1, addr, data, rdata, error);
+    check(!error, $sformatf("write of 0x%08h to 0x%03h without PSLVERR", data, addr));
+  endtask
+
+  task automatic expect_read(input logic [ApbAddrW-1:0] addr, input logic [31:0] want,
+                             input string what);
     logic [31:0] data;
-    logic error;
+    bit error;
+    string note;
+    apb(1'b0, addr, '0, data, error);
+    note = error ? " with PSLVERR" : "";
+    check(!error && data === want, $sformatf(
+          "%s: read 0x%03h gave 0x%08h%s, want 0x%08h", what, addr, data, note, want));
+  endtask
 
-    // Present the first access in the first cycle after reset
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+  // Check that the oldest log entry is the one given, and remove it
+  task automatic expect_log(input logic [31:0] code, input logic [23:0] info, input string what);
+    expect_read(KS_LDPC_ERRLOG_DATA_OFFSET, put(
+                code, KS_LDPC_ERRLOG_DATA_CODE_MASK, KS_LDPC_ERRLOG_DATA_CODE_SHIFT) | put(
+                32'(info), KS_LDPC_ERRLOG_DATA_INFO_MASK, KS_LDPC_ERRLOG_DATA_INFO_SHIFT), what);
+  endtask
 
-    // Read every register of the header once, in header order
-    for (int unsigned i = 0; i < NumRegs; i++) begin
-      string note;
-      apb_read(RegOffset[i], data, error);
-      note = "";
-      if (error) begin
-        note = " with PSLVERR";
+  // Write a value that must be refused and logged, and leave the register as it was
+  task automatic expect_refused(input logic [ApbAddrW-1:0] addr, input logic [31:0] data,
+                                input logic [31:0] code, input string what);
+    logic [31:0] old_value;
+    logic [31:0] rdata;
+    bit error;
+    rec_cfg_t rec_before;
+    soft_cfg_t soft_before;
+    trk_cfg_t trk_before;
+    old_value = '0;
+    if (code != KS_LDPC_ERR_APB_UNMAPPED) begin
+      apb(1'b0, addr, '0, old_value, error);
+    end
+    rec_before  = rec_cfg;
+    soft_before = soft_cfg;
+    trk_before  = trk_cfg;
+    apb(1'b1, addr, data, rdata, error);
+    check(error, $sformatf("%s: write of 0x%08h to 0x%03h refused", what, data, addr));
+    expect_log(code, code == KS_LDPC_ERR_APB_UNMAPPED ? {11'b0, 1'b1, addr} : {12'b0, addr}, what);
+    if (code != KS_LDPC_ERR_APB_UNMAPPED) begin
+      expect_read(addr, old_value, {what, ", value kept"});
+    end
+    check(rec_cfg == rec_before && soft_cfg == soft_before && trk_cfg == trk_before, $sformatf(
+          "%s: settings unchanged", what));
+  endtask
+
+  // Statistics events and their reference counts, indexed like the header
+  // registers: STAT_CPL[0..5], STAT_STEP[0..6], then READS to TIMEOUTS
+  typedef enum int {
+    EvNone,
+    EvRandom,
+    EvAll,
+    EvHardMax,
+    EvSoftMax,
+    EvOne
+  } ev_mode_e;
+
+  localparam int unsigned StepIdx = 6;
+  localparam int unsigned ReadsIdx = 13;
+
+  ev_mode_e ev_mode = EvNone;
+  bit ev_limited = 1'b0;
+  int unsigned ev_left = 0;
+  int unsigned ev_kind = 0;
+  int unsigned ev_pct = 50;
+  longint unsigned model[NumCounters];
+  longint unsigned prev_add[NumCounters];
+  bit clear_armed = 1'b0;
+  longint unsigned clear_cycle = 0;
+  int unsigned events = 0;
+
+  function automatic logic [ApbAddrW-1:0] counter_addr(input int unsigned k);
+    if (k < StepIdx) begin
+      return ApbAddrW'(KS_LDPC_STAT_CPL_OFFSET + 4 * k);
+    end else if (k < ReadsIdx) begin
+      return ApbAddrW'(KS_LDPC_STAT_STEP_OFFSET + 4 * (k - StepIdx));
+    end
+    return ApbAddrW'(KS_LDPC_STAT_READS_OFFSET + 4 * (k - ReadsIdx));
+  endfunction
+
+  // Add one cycle's events to a set of counts
+  function automatic void count_event(input stat_evt_t e, output longint unsigned add[NumCounters]);
+    foreach (add[k]) add[k] = 0;
+    if (e.cpl && int'(e.status) < StepIdx) begin
+      add[int'(e.status)] = 1;
+    end
+    if (e.cpl && e.status == StatusOk && int'(e.step) < 7) begin
+      add[StepIdx+int'(e.step)] = 1;
+    end
+    add[ReadsIdx+0] = e.read;
+    add[ReadsIdx+1] = e.soft_read;
+    add[ReadsIdx+2] = e.hard_dec ? e.iterations : 0;
+    add[ReadsIdx+3] = e.hard_dec ? e.corrected : 0;
+    add[ReadsIdx+4] = e.soft_dec ? e.iterations : 0;
+    add[ReadsIdx+5] = e.soft_dec ? e.corrected : 0;
+    add[ReadsIdx+6] = e.rebuild;
+    add[ReadsIdx+7] = e.tracker_hit;
+    add[ReadsIdx+8] = e.tracker_miss;
+    add[ReadsIdx+9] = e.read_timeout;
+  endfunction
+
+  function automatic stat_evt_t make_event();
+    stat_evt_t e;
+    e = '0;
+    unique case (ev_mode)
+      EvRandom: begin
+        int unsigned decode;
+        e.cpl = $urandom_range(0, 99) < ev_pct;
+        e.status = status_e'($urandom_range(0, 7));
+        e.step = step_e'($urandom_range(0, 7));
+        e.read = $urandom_range(0, 99) < ev_pct;
+        e.soft_read = $urandom_range(0, 99) < ev_pct;
+        decode = $urandom_range(0, 2);
+        e.hard_dec = decode == 1 && $urandom_range(0, 99) < ev_pct;
+        e.soft_dec = decode == 2 && $urandom_range(0, 99) < ev_pct;
+        e.iterations = 8'($urandom());
+        e.corrected = 16'($urandom());
+        e.rebuild = $urandom_range(0, 99) < ev_pct;
+        e.tracker_hit = $urandom_range(0, 99) < ev_pct;
+        e.tracker_miss = $urandom_range(0, 99) < ev_pct;
+        e.read_timeout = $urandom_range(0, 99) < ev_pct;
       end
-      check(!error && data === RegReset[i], $sformatf(
-            "%s at 0x%03h: read 0x%08h%s, header reset 0x%08h",
-            RegName[i],
-            RegOffset[i],
-            data,
-            note,
-            RegReset[i]
-            ));
+      EvAll: begin
+        e = '1;
+        e.status = StatusOk;
+        e.step = step_e'(cycle % 7);
+        e.hard_dec = cycle % 2 == 0;
+        e.soft_dec = cycle % 2 == 1;
+        e.iterations = 8'(cycle);
+        e.corrected = 16'(cycle * 7);
+      end
+      EvHardMax, EvSoftMax: begin
+        e.hard_dec   = ev_mode == EvHardMax;
+        e.soft_dec   = ev_mode == EvSoftMax;
+        e.iterations = '1;
+        e.corrected  = '1;
+      end
+      EvOne: begin
+        if ($urandom_range(0, 99) < ev_pct) begin
+          unique case (ev_kind)
+            0, 1, 2, 3, 4, 5: begin
+              e.cpl = 1'b1;
+              e.status = status_e'(ev_kind);
+              e.step = step_e'($urandom_range(0, 7));
+            end
+            6: e.read = 1'b1;
+            7: e.soft_read = 1'b1;
+            8, 9: begin
+              e.hard_dec   = ev_kind == 8;
+              e.soft_dec   = ev_kind == 9;
+              e.iterations = 8'($urandom());
+              e.corrected  = 16'($urandom());
+            end
+            10: e.rebuild = 1'b1;
+            11: e.tracker_hit = 1'b1;
+            12: e.tracker_miss = 1'b1;
+            default: e.read_timeout = 1'b1;
+          endcase
+        end
+      end
+      default: ;
+    endcase
+    return e;
+  endfunction
+
+  // Drive one event set a cycle and count it, with a STAT_CLEAR applied at
+  // the edge where pready_o rises, so the previous cycle's events survive it
+  always @(negedge clk) begin
+    longint unsigned add[NumCounters];
+    if (!rst_n) begin
+      stat = '0;
+      foreach (model[k]) begin
+        model[k] = 0;
+        prev_add[k] = 0;
+      end
+    end else begin
+      if (!ev_limited) begin
+        stat = make_event();
+      end else if (ev_left != 0) begin
+        stat = make_event();
+        ev_left--;
+      end else begin
+        stat = '0;
+      end
+      count_event(stat, add);
+      if (stat != '0) begin
+        events++;
+      end
+      if (clear_armed && pready) begin
+        clear_armed = 1'b0;
+        clear_cycle = cycle;
+        foreach (model[k]) model[k] = prev_add[k];
+      end
+      foreach (model[k]) begin
+        model[k] += add[k];
+        if (model[k] > StatMax) begin
+          model[k] = StatMax;
+        end
+        prev_add[k] = add[k];
+      end
+    end
+  end
+
+  task automatic check_counters(input string what);
+    for (int unsigned k = 0; k < NumCounters; k++) begin
+      expect_read(counter_addr(k), 32'(model[k]), $sformatf("%s, counter %0d", what, k));
+    end
+  endtask
+
+  // Stop the events and let the last ones land
+  task automatic events_off();
+    ev_mode = EvNone;
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Present exactly the given number of event cycles
+  task automatic run_events(input ev_mode_e mode, input int unsigned count);
+    ev_mode = mode;
+    ev_left = count;
+    ev_limited = 1'b1;
+    while (ev_left != 0) @(negedge clk);
+    ev_limited = 1'b0;
+    events_off();
+  endtask
+
+  // Count the tracker clear pulses
+  int unsigned clear_pulses = 0;
+  bit clear_last = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && trk_clear) begin
+      clear_pulses++;
+      check(!clear_last, "trk_clear_o is a one-cycle pulse");
+    end
+    clear_last = rst_n && trk_clear;
+  end
+
+  // Read every register of the header and compare with its reset value
+  task automatic check_reset_values(input string what);
+    for (int unsigned i = 0; i < NumRegs; i++) begin
+      expect_read(RegOffset[i], RegReset[i], $sformatf("%s %s", what, RegName[i]));
+    end
+  endtask
+
+  // Settings driven on the ports after reset
+  task automatic check_reset_ports();
+    check(soft_cfg.max_iter == 8'(get(
+          KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_MAX_ITER_MASK, KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT
+          )) && soft_cfg.norm == 5'(get(
+          KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_NORM_MASK, KS_LDPC_SOFT_CTRL_NORM_SHIFT)),
+          "soft_cfg_o at reset");
+    check(
+        rec_cfg.read_budget == 4'(KS_LDPC_READ_BUDGET_RESET) &&
+              rec_cfg.retry_count == 4'(KS_LDPC_RETRY_COUNT_RESET) &&
+              rec_cfg.valley_max == 4'(get(
+        KS_LDPC_VALLEY_CTRL_RESET, KS_LDPC_VALLEY_CTRL_MAX_MASK, KS_LDPC_VALLEY_CTRL_MAX_SHIFT
+        )) && rec_cfg.valley_step == 8'(get(
+        KS_LDPC_VALLEY_CTRL_RESET, KS_LDPC_VALLEY_CTRL_STEP_MASK, KS_LDPC_VALLEY_CTRL_STEP_SHIFT
+        )) && rec_cfg.score_sel == score_sel_e'(get(
+        KS_LDPC_VALLEY_CTRL_RESET, KS_LDPC_VALLEY_CTRL_SCORE_MASK, KS_LDPC_VALLEY_CTRL_SCORE_SHIFT
+        )) && rec_cfg.offset_min == 8'(KS_LDPC_VALLEY_RANGE_RESET) &&
+            rec_cfg.offset_max == 8'(KS_LDPC_VALLEY_RANGE_RESET >> 8) && rec_cfg.per_die == 4
+            '(KS_LDPC_RECOVERY_PER_DIE_RESET) && rec_cfg.soft_strobes == 3'(KS_LDPC_SOFT_READ_RESET)
+            && rec_cfg.soft_spacing == 4'(KS_LDPC_SOFT_READ_RESET >> 8) && rec_cfg.retry == '0,
+        "rec_cfg_o at reset");
+    check(
+        trk_cfg.enable == KS_LDPC_TRACKER_CTRL_RESET[0] &&
+              trk_cfg.wl_bits == 5'(KS_LDPC_TRACKER_SPLIT_RESET) &&
+              trk_cfg.group_shift == 5'(KS_LDPC_TRACKER_SPLIT_RESET >> 8) && !trk_clear,
+        "trk_cfg_o at reset");
+  endtask
+
+  // Write legal values to every new register and read them back
+  task automatic test_readback();
+    $display("[%0d] read-back of the new registers", cycle);
+    for (int round = 0; round < 24; round++) begin
+      logic [31:0] value;
+      logic [31:0] reserved;
+      int unsigned a;
+      int unsigned b;
+      int signed low;
+      int signed high;
+      reserved = $urandom();
+
+      // The first two rounds write the ends of each range
+      a = round == 0 ? 0 : round == 1 ? 255 : $urandom_range(0, 255);
+      b = round == 0 ? 0 : round == 1 ? KS_LDPC_SOFT_CTRL_NORM_MAX : $urandom_range(0, 16);
+      value = put(a, KS_LDPC_SOFT_CTRL_MAX_ITER_MASK, KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT) |
+          put(b, KS_LDPC_SOFT_CTRL_NORM_MASK, KS_LDPC_SOFT_CTRL_NORM_SHIFT);
+      reg_write(
+          KS_LDPC_SOFT_CTRL_OFFSET,
+          value | (reserved & ~(KS_LDPC_SOFT_CTRL_MAX_ITER_MASK | KS_LDPC_SOFT_CTRL_NORM_MASK)));
+      expect_read(KS_LDPC_SOFT_CTRL_OFFSET, value, "SOFT_CTRL");
+      check(soft_cfg.max_iter == 8'(a) && soft_cfg.norm == 5'(b), "soft_cfg_o follows SOFT_CTRL");
+
+      a = round == 0 ? 1 : round == 1 ? KS_LDPC_READ_BUDGET_READS_MAX : $urandom_range(1, 12);
+      reg_write(KS_LDPC_READ_BUDGET_OFFSET, a | (reserved & ~KS_LDPC_READ_BUDGET_READS_MASK));
+      expect_read(KS_LDPC_READ_BUDGET_OFFSET, a, "READ_BUDGET");
+      check(rec_cfg.read_budget == 4'(a), "rec_cfg_o.read_budget");
+
+      a = round == 0 ? 0 : round == 1 ? KS_LDPC_RETRY_COUNT_ENTRIES_MAX : $urandom_range(0, 8);
+      reg_write(KS_LDPC_RETRY_COUNT_OFFSET, a | (reserved & ~KS_LDPC_RETRY_COUNT_ENTRIES_MASK));
+      expect_read(KS_LDPC_RETRY_COUNT_OFFSET, a, "RETRY_COUNT");
+      check(rec_cfg.retry_count == 4'(a), "rec_cfg_o.retry_count");
+
+      a = round == 0 ? 1 : round == 1 ? KS_LDPC_VALLEY_CTRL_STEP_MAX : $urandom_range(1, 127);
+      b = $urandom_range(0, 15);
+      value = put(b, KS_LDPC_VALLEY_CTRL_MAX_MASK, KS_LDPC_VALLEY_CTRL_MAX_SHIFT) |
+          put(a, KS_LDPC_VALLEY_CTRL_STEP_MASK, KS_LDPC_VALLEY_CTRL_STEP_SHIFT) |
+          put(round % 2, KS_LDPC_VALLEY_CTRL_SCORE_MASK, KS_LDPC_VALLEY_CTRL_SCORE_SHIFT);
+      reg_write(KS_LDPC_VALLEY_CTRL_OFFSET, value | (reserved & 32'hFFFE_00F0));
+      expect_read(KS_LDPC_VALLEY_CTRL_OFFSET, value, "VALLEY_CTRL");
+      check(
+          rec_cfg.valley_max == 4'(b) && rec_cfg.valley_step == 8'(a) &&
+                rec_cfg.score_sel == score_sel_e'(round % 2),
+          "rec_cfg_o valley fields");
+
+      low = round == 0 ? -128 : round == 1 ? 5 : $urandom_range(0, 255) - 128;
+      high = round == 0 ? 127 : round == 1 ? 5 : $urandom_range(low + 128, 255) - 128;
+      value = put(8'(low), KS_LDPC_VALLEY_RANGE_MIN_MASK, KS_LDPC_VALLEY_RANGE_MIN_SHIFT) |
+          put(8'(high), KS_LDPC_VALLEY_RANGE_MAX_MASK, KS_LDPC_VALLEY_RANGE_MAX_SHIFT);
+      reg_write(KS_LDPC_VALLEY_RANGE_OFFSET, value | (reserved & 32'hFFFF_0000));
+      expect_read(KS_LDPC_VALLEY_RANGE_OFFSET, value, "VALLEY_RANGE");
+      check(int'(rec_cfg.offset_min) == low && int'(rec_cfg.offset_max) == high,
+            "rec_cfg_o offset range");
+
+      a = round == 0 ? 1 : round == 1 ? 15 : $urandom_range(1, 15);
+      reg_write(KS_LDPC_RECOVERY_PER_DIE_OFFSET, a | (reserved & 32'hFFFF_FFF0));
+      expect_read(KS_LDPC_RECOVERY_PER_DIE_OFFSET, a, "RECOVERY_PER_DIE");
+      check(rec_cfg.per_die == 4'(a), "rec_cfg_o.per_die");
+
+      a = round % 2 == 0 ? 3 : 7;
+      b = $urandom_range(0, 15);
+      value = put(a, KS_LDPC_SOFT_READ_STROBES_MASK, KS_LDPC_SOFT_READ_STROBES_SHIFT) |
+          put(b, KS_LDPC_SOFT_READ_SPACING_MASK, KS_LDPC_SOFT_READ_SPACING_SHIFT);
+      reg_write(KS_LDPC_SOFT_READ_OFFSET, value | (reserved & 32'hFFFF_F0F8));
+      expect_read(KS_LDPC_SOFT_READ_OFFSET, value, "SOFT_READ");
+      check(rec_cfg.soft_strobes == 3'(a) && rec_cfg.soft_spacing == 4'(b),
+            "rec_cfg_o soft read fields");
+
+      a = round == 0 ? 0 : round == 1 ? KS_LDPC_TRACKER_SPLIT_WL_BITS_MAX : $urandom_range(0, 23);
+      b = round == 0 ? 0 : $urandom_range(0, a);
+      value = put(a, KS_LDPC_TRACKER_SPLIT_WL_BITS_MASK, KS_LDPC_TRACKER_SPLIT_WL_BITS_SHIFT) |
+          put(b, KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_MASK, KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_SHIFT);
+      reg_write(KS_LDPC_TRACKER_SPLIT_OFFSET, value | (reserved & 32'hFFFF_E0E0));
+      expect_read(KS_LDPC_TRACKER_SPLIT_OFFSET, value, "TRACKER_SPLIT");
+      check(trk_cfg.wl_bits == 5'(a) && trk_cfg.group_shift == 5'(b), "trk_cfg_o split fields");
+
+      a = round % 2;
+      reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, a | (reserved & 32'hFFFF_FFFC));
+      expect_read(KS_LDPC_TRACKER_CTRL_OFFSET, a, "TRACKER_CTRL");
+      check(trk_cfg.enable == a[0], "trk_cfg_o.enable");
     end
 
-    psel <= 1'b0;
-    penable <= 1'b0;
+    // Fill the retry table and check each entry on the port
+    begin
+      logic [31:0] table_value[KS_LDPC_RETRY_TABLE_COUNT];
+      for (int unsigned i = 0; i < KS_LDPC_RETRY_TABLE_COUNT; i++) begin
+        table_value[i] = $urandom();
+        reg_write(ApbAddrW'(KS_LDPC_RETRY_TABLE_OFFSET + 4 * i), table_value[i]);
+      end
+      for (int unsigned i = 0; i < KS_LDPC_RETRY_TABLE_COUNT; i++) begin
+        int unsigned page;
+        int unsigned entry;
+        page  = i / KS_LDPC_RETRY_TABLE_PAGE_ENTRIES;
+        entry = i % KS_LDPC_RETRY_TABLE_PAGE_ENTRIES;
+        expect_read(ApbAddrW'(KS_LDPC_RETRY_TABLE_OFFSET + 4 * i), table_value[i], "RETRY_TABLE");
+        check(rec_cfg.retry[page][entry][0] == 8'(get(
+              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET0_MASK, KS_LDPC_RETRY_TABLE_OFFSET0_SHIFT
+              )) && rec_cfg.retry[page][entry][1] == 8'(get(
+              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET1_MASK, KS_LDPC_RETRY_TABLE_OFFSET1_SHIFT
+              )) && rec_cfg.retry[page][entry][2] == 8'(get(
+              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET2_MASK, KS_LDPC_RETRY_TABLE_OFFSET2_SHIFT
+              )) && rec_cfg.retry[page][entry][3] == 8'(get(
+              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET3_MASK, KS_LDPC_RETRY_TABLE_OFFSET3_SHIFT)),
+              $sformatf("rec_cfg_o.retry page %0d entry %0d", page, entry));
+      end
+    end
+  endtask
 
-    // Compare the header's codes with the shared package
-    check_constants();
+  // Refused values, read-only writes and unmapped addresses
+  task automatic test_refusals();
+    logic [31:0] data;
+    bit error;
+    logic [ApbAddrW-1:0] unmapped[11] = '{
+        12'h0B8,
+        12'h0BC,
+        12'h0CC,
+        12'h180,
+        12'h318,
+        12'h31C,
+        12'h33C,
+        12'h368,
+        12'h3EC,
+        12'h3F4,
+        12'h3F2
+    };
 
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
-  end
+    $display("[%0d] refused values", cycle);
+    expect_refused(KS_LDPC_SOFT_CTRL_OFFSET, put(
+                   17, KS_LDPC_SOFT_CTRL_NORM_MASK, KS_LDPC_SOFT_CTRL_NORM_SHIFT),
+                   KS_LDPC_ERR_APB_VALUE, "SOFT_CTRL norm 17");
+    expect_refused(KS_LDPC_SOFT_CTRL_OFFSET, 32'hFFFF_FFFF, KS_LDPC_ERR_APB_VALUE,
+                   "SOFT_CTRL norm 31");
+    expect_refused(KS_LDPC_READ_BUDGET_OFFSET, 0, KS_LDPC_ERR_APB_VALUE, "READ_BUDGET 0");
+    expect_refused(KS_LDPC_READ_BUDGET_OFFSET, 32'h10, KS_LDPC_ERR_APB_VALUE,
+                   "READ_BUDGET 0 with reserved bits");
+    expect_refused(KS_LDPC_READ_BUDGET_OFFSET, 13, KS_LDPC_ERR_APB_VALUE, "READ_BUDGET 13");
+    expect_refused(KS_LDPC_READ_BUDGET_OFFSET, 15, KS_LDPC_ERR_APB_VALUE, "READ_BUDGET 15");
+    expect_refused(KS_LDPC_RETRY_COUNT_OFFSET, 9, KS_LDPC_ERR_APB_VALUE, "RETRY_COUNT 9");
+    expect_refused(KS_LDPC_RETRY_COUNT_OFFSET, 15, KS_LDPC_ERR_APB_VALUE, "RETRY_COUNT 15");
+    expect_refused(KS_LDPC_VALLEY_CTRL_OFFSET, 32'h0001_0003, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_CTRL step 0");
+    expect_refused(KS_LDPC_VALLEY_CTRL_OFFSET, 32'h0000_8005, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_CTRL step 128");
+    expect_refused(KS_LDPC_VALLEY_CTRL_OFFSET, 32'h0001_FF05, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_CTRL step 255");
+    expect_refused(KS_LDPC_VALLEY_RANGE_OFFSET, 32'h0000_0001, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_RANGE min 1 max 0");
+    expect_refused(KS_LDPC_VALLEY_RANGE_OFFSET, 32'h0000_807F, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_RANGE min 127 max -128");
+    expect_refused(KS_LDPC_VALLEY_RANGE_OFFSET, 32'h0000_FF00, KS_LDPC_ERR_APB_VALUE,
+                   "VALLEY_RANGE min 0 max -1");
+    expect_refused(KS_LDPC_RECOVERY_PER_DIE_OFFSET, 32'hFFFF_FFF0, KS_LDPC_ERR_APB_VALUE,
+                   "RECOVERY_PER_DIE 0");
+    for (int unsigned strobes = 0; strobes < 8; strobes++) begin
+      if (strobes != 3 && strobes != 7) begin
+        expect_refused(KS_LDPC_SOFT_READ_OFFSET, 32'h0000_0200 | strobes, KS_LDPC_ERR_APB_VALUE,
+                       $sformatf("SOFT_READ strobes %0d", strobes));
+      end
+    end
+    expect_refused(KS_LDPC_TRACKER_SPLIT_OFFSET, 24, KS_LDPC_ERR_APB_VALUE, "TRACKER_SPLIT 24");
+    expect_refused(KS_LDPC_TRACKER_SPLIT_OFFSET, 31, KS_LDPC_ERR_APB_VALUE, "TRACKER_SPLIT 31");
+    expect_refused(KS_LDPC_TRACKER_SPLIT_OFFSET, 32'h0000_0605, KS_LDPC_ERR_APB_VALUE,
+                   "TRACKER_SPLIT group above wordline bits");
+    expect_refused(KS_LDPC_TRACKER_SPLIT_OFFSET, 32'h0000_1F17, KS_LDPC_ERR_APB_VALUE,
+                   "TRACKER_SPLIT group 31");
+
+    $display("[%0d] read-only and unmapped addresses", cycle);
+    expect_refused(KS_LDPC_TRACKER_STATUS_OFFSET, 32'h1, KS_LDPC_ERR_APB_READ_ONLY,
+                   "TRACKER_STATUS write");
+    for (int unsigned k = 0; k < NumCounters; k++) begin
+      expect_refused(counter_addr(k), $urandom(), KS_LDPC_ERR_APB_READ_ONLY, $sformatf(
+                     "counter %0d write", k));
+    end
+    foreach (unmapped[i]) begin
+      apb(1'b0, unmapped[i], '0, data, error);
+      check(error && data == '0, $sformatf("read of unmapped 0x%03h refused", unmapped[i]));
+      expect_log(KS_LDPC_ERR_APB_UNMAPPED, {12'b0, unmapped[i]}, "unmapped read");
+      expect_refused(unmapped[i], $urandom(), KS_LDPC_ERR_APB_UNMAPPED, $sformatf(
+                     "write of unmapped 0x%03h", unmapped[i]));
+    end
+    expect_read(KS_LDPC_STAT_CLEAR_OFFSET, '0, "STAT_CLEAR reads 0");
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, '0, "log empty after the refusals");
+  endtask
+
+  // The tracker clear pulse and the busy flag
+  task automatic test_tracker();
+    int unsigned pulses;
+    $display("[%0d] tracker clear and status", cycle);
+    pulses = clear_pulses;
+    reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, KS_LDPC_TRACKER_CTRL_CLEAR_MASK);
+    repeat (3) @(negedge clk);
+    check(clear_pulses == pulses + 1, "one pulse for a CLEAR write");
+    check(!trk_cfg.enable, "ENABLE written with CLEAR");
+    expect_read(KS_LDPC_TRACKER_CTRL_OFFSET, '0, "CLEAR reads 0");
+    reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, KS_LDPC_TRACKER_CTRL_ENABLE_MASK);
+    reg_write(KS_LDPC_TRACKER_CTRL_OFFSET,
+              KS_LDPC_TRACKER_CTRL_ENABLE_MASK | KS_LDPC_TRACKER_CTRL_CLEAR_MASK);
+    reg_write(KS_LDPC_TRACKER_CTRL_OFFSET,
+              KS_LDPC_TRACKER_CTRL_ENABLE_MASK | KS_LDPC_TRACKER_CTRL_CLEAR_MASK);
+    repeat (3) @(negedge clk);
+    check(clear_pulses == pulses + 3, "one pulse per CLEAR write, none without");
+    check(trk_cfg.enable, "ENABLE kept by a CLEAR write");
+    trk_busy = 1'b1;
+    expect_read(KS_LDPC_TRACKER_STATUS_OFFSET, KS_LDPC_TRACKER_STATUS_BUSY_MASK, "BUSY set");
+    trk_busy = 1'b0;
+    expect_read(KS_LDPC_TRACKER_STATUS_OFFSET, '0, "BUSY clear");
+  endtask
+
+  // Counters per event kind, mixed, saturated and cleared
+  task automatic test_statistics();
+    $display("[%0d] statistics: one event kind at a time", cycle);
+    ev_pct = 60;
+    for (int unsigned kind = 0; kind < 14; kind++) begin
+      ev_kind = kind;
+      ev_mode = EvOne;
+      repeat ($urandom_range(5, 40)) @(negedge clk);
+      events_off();
+      check_counters($sformatf("kind %0d", kind));
+    end
+
+    $display("[%0d] statistics: random events while reading", cycle);
+    for (int unsigned pct = 10; pct <= 90; pct += 40) begin
+      ev_pct  = pct;
+      ev_mode = EvRandom;
+      for (int unsigned k = 0; k < 20; k++) begin
+        logic [31:0] data;
+        reg_read(counter_addr($urandom_range(0, NumCounters - 1)), data);
+      end
+      events_off();
+      check_counters($sformatf("random events at %0d%%", pct));
+    end
+
+    $display("[%0d] statistics: clear against increments of the same cycle", cycle);
+    for (int unsigned round = 0; round < 4; round++) begin
+      logic [31:0] rdata;
+      bit error;
+      ev_mode = round % 2 == 0 ? EvAll : EvRandom;
+      ev_pct  = 70;
+      repeat ($urandom_range(3, 30)) @(negedge clk);
+      clear_armed = 1'b1;
+      apb(1'b1, KS_LDPC_STAT_CLEAR_OFFSET, KS_LDPC_STAT_CLEAR_ALL_MASK, rdata, error);
+      repeat (round * 3) @(negedge clk);
+      events_off();
+      check(!error && !clear_armed && clear_cycle == ready_cycle, "STAT_CLEAR write");
+      check_counters($sformatf("clear round %0d", round));
+    end
+
+    // A write of 0 clears nothing
+    ev_mode = EvAll;
+    repeat (10) @(negedge clk);
+    events_off();
+    reg_write(KS_LDPC_STAT_CLEAR_OFFSET, ~KS_LDPC_STAT_CLEAR_ALL_MASK);
+    check_counters("STAT_CLEAR write of 0");
+
+    // Reach saturation of the sums with the largest values, one event a cycle
+    $display("[%0d] statistics: corrected-bit sums to saturation", cycle);
+    reg_write(KS_LDPC_STAT_CLEAR_OFFSET, KS_LDPC_STAT_CLEAR_ALL_MASK);
+    repeat (3) @(negedge clk);
+    foreach (model[k]) model[k] = 0;
+    for (int unsigned mode = 0; mode < 2; mode++) begin
+      ev_mode_e max_mode;
+      max_mode = mode == 0 ? EvHardMax : EvSoftMax;
+      run_events(max_mode, 65536);
+      check_counters("one event short of the largest sum");
+      check(model[ReadsIdx+3+2*mode] == 32'hFFFF_0000, "65536 events of 0xFFFF");
+      run_events(max_mode, 1);
+      check_counters("largest sum reached");
+      check(model[ReadsIdx+3+2*mode] == StatMax, "65537 events of 0xFFFF");
+      run_events(max_mode, 2);
+      check_counters("sum held at its largest value");
+    end
+
+    // Preset every counter near its end through the flops, a test-only shortcut
+    $display("[%0d] statistics: counters preset near saturation", cycle);
+    for (int unsigned round = 0; round < 2; round++) begin
+      @(negedge clk);
+      for (int unsigned k = 0; k < NumCounters; k++) begin
+        u_regs.u_stat.count_q[k] = StatMax - 32'd40;
+      end
+      foreach (model[k]) model[k] = StatMax - 32'd40;
+      ev_mode = round == 0 ? EvAll : EvRandom;
+      ev_pct  = 90;
+      repeat (60) @(negedge clk);
+      events_off();
+      check_counters($sformatf("preset round %0d", round));
+    end
+    reg_write(KS_LDPC_STAT_CLEAR_OFFSET, KS_LDPC_STAT_CLEAR_ALL_MASK);
+    foreach (model[k]) model[k] = 0;
+    check_counters("cleared after saturation");
+  endtask
+
+  // Entries of every source in one cycle are logged in source order
+  task automatic test_log_order();
+    $display("[%0d] error log order of %0d sources", cycle, NumErrSources);
+    @(negedge clk);
+    for (int unsigned s = 0; s < NumErrSources; s++) begin
+      src_valid[s] = 1'b1;
+      src_err[s]   = '{code: ErrStaleBeat, info: ErrInfoW'(24'h5A0000 | s)};
+    end
+    @(negedge clk);
+    src_valid = '0;
+    repeat (3) @(negedge clk);
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, NumErrSources, "entries held");
+    for (int unsigned s = 0; s < NumErrSources; s++) begin
+      expect_log(KS_LDPC_ERR_STALE_BEAT, 24'h5A0000 | 24'(s), $sformatf("source %0d", s));
+    end
+  endtask
+
+  // Reset under traffic, then an access in the first cycle after reset
+  task automatic test_reset();
+    logic [31:0] data;
+    bit error;
+    $display("[%0d] reset under traffic", cycle);
+    reg_write(KS_LDPC_READ_BUDGET_OFFSET, 3);
+    reg_write(KS_LDPC_RETRY_TABLE_OFFSET, 32'h1234_5678);
+    ev_mode = EvAll;
+    repeat (20) @(negedge clk);
+    fork
+      begin
+        apb(1'b1, KS_LDPC_SOFT_CTRL_OFFSET, 32'h0000_0105, data, error);
+      end
+      begin
+        repeat (2) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    psel = 1'b0;
+    penable = 1'b0;
+    ev_mode = EvNone;
+    repeat (3) @(negedge clk);
+    check(!pready && !trk_clear && !prof_req_valid && !irq, "outputs idle in reset");
+    rst_n = 1'b1;
+    check_reset_values("after reset");
+    check_reset_ports();
+  endtask
 
   // Stop a run that hangs
   initial begin
-    repeat (TimeoutCycles) @(posedge clk);
-    $display("FAIL timeout after %0d cycles", TimeoutCycles);
+    while (cycle < WatchdogCycles) @(negedge clk);
+    $display("FAIL watchdog after %0d cycles", WatchdogCycles);
     $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+
+    // Present the first access in the first cycle after reset
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $display("[%0d] reset values of %0d registers", cycle, NumRegs);
+    check_reset_values("reset");
+    check_reset_ports();
+
+    // Compare the header's codes and addresses with the shared package
+    check_constants();
+
+    test_readback();
+    test_refusals();
+    test_tracker();
+    test_log_order();
+    test_statistics();
+    test_reset();
+    apb_idle();
+
+    $display("[%0d] %0d statistics event cycles", cycle, events);
+    $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
 

@@ -34,6 +34,20 @@ module ks_profile
     input  logic         [NUM_MAP_PORTS-1:0] map_ready_i,
     output colmap_beat_t [NUM_MAP_PORTS-1:0] map_o,
 
+    // Circulant list and LLR sets for the soft decoder
+    input  logic       list_req_valid_i,
+    output logic       list_req_ready_o,
+    input  profile_t   list_req_profile_i,
+    output logic       list_valid_o,
+    input  logic       list_ready_i,
+    output circ_beat_t list_o,
+
+    input  logic     llr_req_valid_i,
+    output logic     llr_req_ready_o,
+    input  llr_key_t llr_req_i,
+    output logic     llr_rsp_valid_o,
+    output llr_set_t llr_rsp_o,
+
     // Pulse on an accepted OPEN, so decoders drop their copies of the profile
     output logic     inval_valid_o,
     output profile_t inval_profile_o,
@@ -47,7 +61,7 @@ module ks_profile
   localparam int unsigned EntryCountW = $clog2(MaxEntries + 1);
   localparam int unsigned MapAddrW = $clog2(NumProfiles * MaxCols);
   localparam int unsigned ListAddrW = $clog2(NumProfiles * MaxEntries);
-  localparam int unsigned ListW = BlockRowW + BlockColW + ShiftW;
+  localparam int unsigned ListW = BlockRowW + BlockColW + ShiftW + 1;
   localparam int unsigned ZStep = 16;
   localparam int unsigned MinZ = 32;
 
@@ -73,6 +87,7 @@ module ks_profile
   geom_t [NumProfiles-1:0] geom_d, geom_q;
   logic [NumProfiles-1:0][UseW-1:0] use_d, use_q;
   logic [NumProfiles-1:0] in_use;
+  logic [NumProfiles-1:0][EntryCountW-1:0] count_d, count_q;
 
   // Load state
   geom_t prof_geom_d, prof_geom_q;
@@ -85,6 +100,9 @@ module ks_profile
   logic have_entry_d, have_entry_q;
   block_row_t last_row_d, last_row_q;
   logic [MaxCols-1:0] seen_d, seen_q;
+  block_col_t tail_col_d, tail_col_q;
+  shift_t tail_shift_d, tail_shift_q;
+  logic fix_tail_d, fix_tail_q;
   geom_t open_geom;
 
   // Column map clear after an open
@@ -124,6 +142,9 @@ module ks_profile
   logic list_we;
   logic [ListAddrW-1:0] list_addr;
   logic [ListW-1:0] list_wdata;
+  logic list_fetch_req;
+  logic [ListAddrW-1:0] list_fetch_addr;
+  logic [ListW-1:0] list_rdata;
 
   // LLR table
   logic llr_req_valid;
@@ -216,6 +237,7 @@ module ks_profile
     llr_req_valid = 1'b0;
 
     valid_d = valid_q;
+    count_d = count_q;
     gen_d = gen_q;
     geom_d = geom_q;
     prof_geom_d = prof_geom_q;
@@ -226,6 +248,9 @@ module ks_profile
     have_entry_d = have_entry_q;
     last_row_d = last_row_q;
     seen_d = seen_q;
+    tail_col_d = tail_col_q;
+    tail_shift_d = tail_shift_q;
+    fix_tail_d = fix_tail_q;
     sweep_d = sweep_q;
     sweep_profile_d = sweep_profile_q;
     sweep_col_d = sweep_col_q;
@@ -237,7 +262,7 @@ module ks_profile
     map_wdata = merge_q;
     list_we = 1'b0;
     list_addr = ListAddrW'(open_profile_q) * ListAddrW'(MaxEntries) + ListAddrW'(entries_q);
-    list_wdata = {entry_row, entry_col, entry_shift};
+    list_wdata = {entry_row, entry_col, entry_shift, 1'b1};
 
     // Clear the column words of a newly opened profile, because the entries
     // are appended at the degree read back from the RAM
@@ -322,6 +347,7 @@ module ks_profile
               err_valid_d = 1'b0;
               rsp_d.error = 1'b0;
               valid_d[cmd_profile] = 1'b0;
+              count_d[cmd_profile] = '0;
               gen_d[cmd_profile] = gen_q[cmd_profile] + 1'b1;
               geom_d[cmd_profile] = prof_geom_q;
               open_d = 1'b1;
@@ -345,6 +371,7 @@ module ks_profile
               err_valid_d = 1'b0;
               rsp_d.error = 1'b0;
               valid_d[open_profile_q] = 1'b1;
+              count_d[open_profile_q] = entries_q;
               open_d = 1'b0;
             end
           end
@@ -389,6 +416,7 @@ module ks_profile
             map_addr = MapAddrW'(open_profile_q) * MapAddrW'(MaxCols) + MapAddrW'(entry_col);
             map_addr_d = map_addr;
             list_we = 1'b1;
+            fix_tail_d = have_entry_q && entry_row == last_row_q;
             entries_d = entries_q + 1'b1;
             have_entry_d = 1'b1;
             last_row_d = entry_row;
@@ -406,6 +434,16 @@ module ks_profile
       end
 
       WinEntryMerge: begin
+        // Clear the row end of the previous entry when this one continues its row
+        if (fix_tail_q) begin
+          list_we = 1'b1;
+          list_addr = ListAddrW'(open_profile_q) * ListAddrW'(MaxEntries) +
+              ListAddrW'(entries_q) - ListAddrW'(2);
+          list_wdata = {entry_row, tail_col_q, tail_shift_q, 1'b0};
+        end
+        tail_col_d = entry_col;
+        tail_shift_d = entry_shift;
+
         // Append the circulant at the column's degree
         merge_d = map_rdata;
         merge_d.row[map_rdata.degree] = entry_row;
@@ -436,6 +474,7 @@ module ks_profile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      count_q <= '0;
       gen_q <= '0;
       geom_q <= '0;
       use_q <= '0;
@@ -456,6 +495,7 @@ module ks_profile
       inval_profile_q <= '0;
     end else begin
       valid_q <= valid_d;
+      count_q <= count_d;
       gen_q <= gen_d;
       geom_q <= geom_d;
       use_q <= use_d;
@@ -483,6 +523,9 @@ module ks_profile
   always_ff @(posedge clk_i) begin
     req_q <= req_d;
     seen_q <= seen_d;
+    tail_col_q <= tail_col_d;
+    tail_shift_q <= tail_shift_d;
+    fix_tail_q <= fix_tail_d;
     sweep_profile_q <= sweep_profile_d;
     sweep_col_q <= sweep_col_d;
     sweep_last_q <= sweep_last_d;
@@ -535,32 +578,53 @@ module ks_profile
       .rdata_o(map_rdata)
   );
 
-  // The soft decoder will read the circulant list, so nothing reads it yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ListW-1:0] list_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Share the list port with the load first. A PROF_ENTRY write takes the
+  // port for at most two cycles, so a fetch only slows down during a load.
+  ks_profile_list u_list_fetch (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .list_req_valid_i  (list_req_valid_i),
+      .list_req_ready_o  (list_req_ready_o),
+      .list_req_profile_i(list_req_profile_i),
+      .list_valid_o      (list_valid_o),
+      .list_ready_i      (list_ready_i),
+      .list_o            (list_o),
+      .valid_i           (valid_q),
+      .gen_i             (gen_q),
+      .geom_i            (geom_q),
+      .count_i           (count_q),
+      .ram_req_o         (list_fetch_req),
+      .ram_addr_o        (list_fetch_addr),
+      .ram_gnt_i         (!list_we),
+      .ram_rdata_i       (list_rdata)
+  );
 
   ks_ram_sp #(
       .WIDTH(ListW),
       .DEPTH(NumProfiles * MaxEntries)
   ) u_list (
       .clk_i  (clk_i),
-      .req_i  (list_we),
+      .req_i  (list_we || list_fetch_req),
       .we_i   (list_we),
-      .addr_i (list_addr),
+      .addr_i (list_we ? list_addr : list_fetch_addr),
       .wdata_i(list_wdata),
       .rdata_o(list_rdata)
   );
 
   ks_profile_llr u_llr (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_valid_i(llr_req_valid),
-      .req_write_i(reg_req_i.write),
-      .req_data_i (reg_req_i.addr == AddrLlrData),
-      .req_wdata_i(reg_req_i.wdata[11:0]),
-      .rsp_valid_o(llr_rsp_valid),
-      .rsp_rdata_o(llr_rsp_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (llr_req_valid),
+      .req_write_i    (reg_req_i.write),
+      .req_data_i     (reg_req_i.addr == AddrLlrData),
+      .req_wdata_i    (reg_req_i.wdata[11:0]),
+      .rsp_valid_o    (llr_rsp_valid),
+      .rsp_rdata_o    (llr_rsp_rdata),
+      .set_req_valid_i(llr_req_valid_i),
+      .set_req_ready_o(llr_req_ready_o),
+      .set_req_i      (llr_req_i),
+      .set_rsp_valid_o(llr_rsp_valid_o),
+      .set_rsp_o      (llr_rsp_o)
   );
 
   // Check the window protocol
@@ -583,6 +647,10 @@ module ks_profile
   `KS_ASSERT(open_not_valid_a, open_q |-> !valid_q[open_profile_q])
   `KS_ASSERT(entries_bound_a, 32'(entries_q) <= MaxEntries)
   `KS_ASSERT(entry_after_clear_a, list_we |-> !sweep_q)
+  `KS_ASSERT(tail_same_row_a, win_q == WinEntryMerge && fix_tail_q |-> entries_q >= EntryCountW'(2))
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_count_check
+    `KS_ASSERT(count_only_valid_a, count_q[p] != '0 |-> valid_q[p])
+  end
   `KS_ASSERT(degree_bound_a, win_q == WinEntryMerge |-> 32'(map_rdata.degree) < MaxRows)
   `KS_ASSERT_KNOWN(acq_ready_known_a, acq_ready_o)
   `KS_ASSERT_KNOWN(rsp_valid_known_a, reg_rsp_valid_o)

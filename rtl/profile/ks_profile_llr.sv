@@ -16,7 +16,14 @@ module ks_profile_llr
     input  logic                 req_data_i,
     input  logic [LlrIndexW-1:0] req_wdata_i,
     output logic                 rsp_valid_o,
-    output logic [         31:0] rsp_rdata_o
+    output logic [         31:0] rsp_rdata_o,
+
+    // Whole LLR set of one key, two cycles after the request
+    input  logic     set_req_valid_i,
+    output logic     set_req_ready_o,
+    input  llr_key_t set_req_i,
+    output logic     set_rsp_valid_o,
+    output llr_set_t set_rsp_o
 );
 
   localparam int unsigned EntriesPerWord = 8;
@@ -49,7 +56,20 @@ module ks_profile_llr
   logic [WordW-1:0] ram_rdata;
   logic [SelectW-1:0] select;
 
-  assign select = index_q[SelectW-1:0];
+  // Set reads
+  logic set_ready_q;
+  logic set_fire;
+  logic set_pending_q;
+  logic set_rsp_valid_q;
+  llr_set_t set_rsp_q;
+
+  assign select   = index_q[SelectW-1:0];
+  assign set_fire = set_req_valid_i && set_ready_q;
+
+  // Leave the port to a waiting register access for a cycle after each set read
+  logic port_wait;
+
+  assign port_wait = (state_q == LlrWaitClear && !clear_q) || state_q == LlrMerge;
 
   always_comb begin
     state_d = state_q;
@@ -95,7 +115,7 @@ module ks_profile_llr
         end
       end
       LlrWaitClear: begin
-        if (!clear_q) begin
+        if (!clear_q && !set_fire) begin
           ram_req = 1'b1;
           state_d = LlrRead;
         end
@@ -113,14 +133,23 @@ module ks_profile_llr
       end
       LlrMerge: begin
         // Write the merged word back and step the index
-        ram_req = 1'b1;
-        ram_we = 1'b1;
-        rsp_valid_d = 1'b1;
-        index_d = index_q + 1'b1;
-        state_d = LlrIdle;
+        if (!set_fire) begin
+          ram_req = 1'b1;
+          ram_we = 1'b1;
+          rsp_valid_d = 1'b1;
+          index_d = index_q + 1'b1;
+          state_d = LlrIdle;
+        end
       end
       default: state_d = LlrIdle;
     endcase
+
+    // Give a set read the port, because its answer has a fixed latency
+    if (set_fire) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b0;
+      ram_addr = WordAddrW'(set_req_i);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,6 +172,29 @@ module ks_profile_llr
     end
   end
 
+  // Answer a set read from the RAM output one cycle after the read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_ready_q <= 1'b0;
+      set_pending_q <= 1'b0;
+      set_rsp_valid_q <= 1'b0;
+    end else begin
+      set_ready_q <= !clear_d && !(set_fire && port_wait);
+      set_pending_q <= set_fire;
+      set_rsp_valid_q <= set_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (set_pending_q) begin
+      set_rsp_q <= llr_set_t'(ram_rdata);
+    end
+  end
+
+  assign set_req_ready_o = set_ready_q;
+  assign set_rsp_valid_o = set_rsp_valid_q;
+  assign set_rsp_o = set_rsp_q;
+
   always_ff @(posedge clk_i) begin
     value_q <= value_d;
     word_q  <= word_d;
@@ -163,9 +215,15 @@ module ks_profile_llr
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_rdata_o = rsp_rdata_q;
 
-  // Check the access protocol and the clear sweep
+  // Check the access protocol, the clear sweep and the set reads
+  `KS_ASSERT_INIT(g_key_check, $bits(llr_key_t) == WordAddrW)
   `KS_ASSERT(one_access_a, req_valid_i |-> state_q == LlrIdle)
   `KS_ASSERT(clear_owns_port_a, clear_q |-> !(state_q inside {LlrRead, LlrMerge}))
   `KS_ASSERT(rsp_pulse_a, rsp_valid_o |=> !rsp_valid_o)
+  `KS_ASSERT(set_after_clear_a, set_fire |-> !clear_q)
+  `KS_ASSERT(set_latency_a, set_fire |=> ##1 set_rsp_valid_o)
+  `KS_ASSERT(set_rsp_only_a, set_rsp_valid_o |-> $past(set_fire, 2))
+  `KS_ASSERT_KNOWN(set_ready_known_a, set_req_ready_o)
+  `KS_ASSERT_KNOWN(set_rsp_valid_known_a, set_rsp_valid_o)
 
 endmodule

@@ -27,8 +27,14 @@ module ks_regs
     output logic [        31:0] prdata_o,
     output logic                pslverr_o,
 
-    output cfg_t    cfg_o,
-    input  status_t status_i,
+    output cfg_t      cfg_o,
+    output soft_cfg_t soft_cfg_o,
+    output rec_cfg_t  rec_cfg_o,
+    output trk_cfg_t  trk_cfg_o,
+    output logic      trk_clear_o,
+    input  status_t   status_i,
+    input  logic      trk_busy_i,
+    input  stat_evt_t stat_i,
 
     // Profile window and LLR registers
     output logic     prof_req_valid_o,
@@ -63,20 +69,41 @@ module ks_regs
   localparam logic [23:0] ReadTimeoutReset = 24'h0003E8;
   localparam logic [SlotW-1:0] RecoveryReserveReset = 9'd8;
   localparam logic [SlotW-1:0] MemberReserveReset = 9'd8;
+  localparam soft_cfg_t SoftCfgReset = '{max_iter: 8'd20, norm: 5'd12};
+  localparam logic [ReadsW-1:0] ReadBudgetReset = 4'd12;
+  localparam logic [ReadsW-1:0] RetryCountReset = 4'd8;
+  localparam logic [ReadsW-1:0] ValleyMaxReset = 4'd8;
+  localparam logic [OffsetW-1:0] ValleyStepReset = 8'd2;
+  localparam score_sel_e ScoreSelReset = ScoreBalance;
+  localparam offset_t OffsetMinReset = -8'sd64;
+  localparam offset_t OffsetMaxReset = 8'sd63;
+  localparam logic [PerDieW-1:0] PerDieReset = 4'd4;
+  localparam logic [StrobeW-1:0] SoftStrobesReset = 3'd7;
+  localparam logic [SpacingW-1:0] SoftSpacingReset = 4'd2;
+  localparam trk_cfg_t TrkCfgReset = '{enable: 1'b1, wl_bits: 5'd10, group_shift: 5'd3};
 
-  // Error log
-  localparam int unsigned LogDepth = 32;
-  localparam int unsigned LogPtrW = $clog2(LogDepth);
-  localparam int unsigned LogCountW = LogPtrW + 1;
+  // Limits of written values
+  localparam int unsigned NormMax = 16;
+  localparam int unsigned ValleyStepMax = 127;
+  localparam int unsigned WlBitsMax = RowAddrW - 1;
+  localparam int unsigned SoftStrobesFew = 3;
+  localparam int unsigned SoftStrobesMany = 7;
+
+  // Retry table words, entry e of page type p at word NumRetry x p + e
+  localparam int unsigned RetryWords = NumPageTypes * NumRetry;
+  localparam int unsigned RetryIndexW = $clog2(RetryWords);
+
+  // Error log and interrupt causes
+  localparam int unsigned LogCountW = 6;
   localparam int unsigned LostW = 16;
   localparam int unsigned NumSources = NumErrSources + 1;
-  localparam int unsigned SourceCountW = $clog2(NumSources + 1);
   localparam int unsigned IrqW = 2;
   localparam int unsigned IrqAdded = 0;
   localparam int unsigned IrqLost = 1;
 
   typedef enum logic [1:0] {
     ApbIdle,
+    ApbDecode,
     ApbForward,
     ApbDone
   } apb_state_e;
@@ -93,6 +120,7 @@ module ks_regs
   logic [31:0] prdata_d, prdata_q;
   logic prof_req_valid_d, prof_req_valid_q;
   reg_req_t prof_req_d, prof_req_q;
+  reg_req_t acc_q;
 
   // Settings
   logic control_d, control_q;
@@ -107,6 +135,23 @@ module ks_regs
   logic [SlotW-1:0] member_reserve_d, member_reserve_q;
   logic irq_q;
 
+  // Soft decoder, recovery and tracker settings
+  soft_cfg_t soft_cfg_d, soft_cfg_q;
+  logic [ReadsW-1:0] read_budget_d, read_budget_q;
+  logic [ReadsW-1:0] retry_count_d, retry_count_q;
+  logic [ReadsW-1:0] valley_max_d, valley_max_q;
+  logic [OffsetW-1:0] valley_step_d, valley_step_q;
+  score_sel_e score_sel_d, score_sel_q;
+  offset_t offset_min_d, offset_min_q;
+  offset_t offset_max_d, offset_max_q;
+  logic [PerDieW-1:0] per_die_d, per_die_q;
+  logic [StrobeW-1:0] soft_strobes_d, soft_strobes_q;
+  logic [SpacingW-1:0] soft_spacing_d, soft_spacing_q;
+  logic [RetryWords-1:0][31:0] retry_d, retry_q;
+  trk_cfg_t trk_cfg_d, trk_cfg_q;
+  logic trk_clear_d, trk_clear_q;
+  logic stat_clear;
+
   // Own error entries
   logic own_err_valid;
   err_t own_err;
@@ -114,56 +159,105 @@ module ks_regs
   // Error log state
   logic log_pop;
   logic lost_clear;
-  logic [NumSources-1:0] src_valid_q;
-  err_t [NumSources-1:0] src_q;
-  logic [SourceCountW-1:0] src_rank[NumSources];
-  logic [LogCountW-1:0] log_space;
-  logic [NumSources-1:0] src_keep;
-  logic [SourceCountW-1:0] keep_count;
-  logic [SourceCountW-1:0] lost_now;
-  err_t log_mem_q[LogDepth];
-  logic [LogPtrW-1:0] log_wr_ptr_q;
-  logic [LogPtrW-1:0] log_rd_ptr_q;
-  logic [LogCountW-1:0] log_count_q;
-  logic [LostW-1:0] lost_count_d, lost_count_q;
-  logic [LostW:0] lost_sum;
+  logic [LogCountW-1:0] log_count;
+  logic [LostW-1:0] lost_count;
+  logic log_added;
+  logic log_overflow;
   err_t log_head;
 
-  // Decode the access
+  // Statistics read port
+  logic stat_mapped;
+  logic [31:0] stat_rdata;
+
+  // Hold the access, so the decode and the read mux start from flops
   logic access;
+  logic [ApbAddrW-1:0] addr;
+  logic [31:0] wdata;
+  logic write;
+
+  assign access = state_q == ApbIdle && psel_i && penable_i;
+
+  always_ff @(posedge clk_i) begin
+    if (access) begin
+      acc_q <= '{write: pwrite_i, addr: paddr_i, wdata: pwdata_i};
+    end
+  end
+
+  assign addr  = acc_q.addr;
+  assign wdata = acc_q.wdata;
+  assign write = acc_q.write;
+
+  // Decode the access
   logic addr_aligned;
+  logic is_retry;
   logic is_forward;
   logic is_read_only;
   logic is_local;
+  logic [RetryIndexW-1:0] retry_index;
 
-  assign access = state_q == ApbIdle && psel_i && penable_i;
-  assign addr_aligned = paddr_i[1:0] == 2'b00;
+  assign addr_aligned = addr[1:0] == 2'b00;
+  assign is_retry = addr_aligned && addr >= AddrRetryTable &&
+      addr < AddrRetryTable + ApbAddrW'(4 * RetryWords);
+  assign retry_index = RetryIndexW'((addr - AddrRetryTable) >> 2);
 
   always_comb begin
     is_forward = 1'b0;
     is_read_only = 1'b0;
-    is_local = 1'b0;
+    is_local = is_retry;
     if (addr_aligned) begin
-      unique case (paddr_i)
+      unique case (addr)
         AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: begin
           is_forward = 1'b1;
         end
         AddrProfStatus, AddrProfValid: begin
-          is_forward   = !pwrite_i;
+          is_forward   = !write;
           is_read_only = 1'b1;
         end
         AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus,
-            AddrErrlogData, AddrErrlogStatus: begin
+            AddrErrlogData, AddrErrlogStatus, AddrTrackerStatus: begin
           is_local = 1'b1;
           is_read_only = 1'b1;
         end
         AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0,
-            AddrHardThresh1, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve: begin
+            AddrHardThresh1, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrSoftCtrl,
+            AddrReadBudget, AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie,
+            AddrSoftRead, AddrTrackerCtrl, AddrTrackerSplit, AddrStatClear: begin
           is_local = 1'b1;
         end
-        default: ;
+        default: begin
+          if (stat_mapped) begin
+            is_local = 1'b1;
+            is_read_only = 1'b1;
+          end
+        end
       endcase
     end
+  end
+
+  // Check the written values that a register refuses
+  logic value_bad;
+
+  assign reserve_over = 32'(wdata[SlotW-1:0]) + 32'(wdata[16+:SlotW]) > ReserveLimit;
+
+  always_comb begin
+    value_bad = 1'b0;
+    unique case (addr)
+      AddrSlotReserve: value_bad = reserve_over;
+      AddrSoftCtrl: value_bad = 32'(wdata[8+:NormW]) > NormMax;
+      AddrReadBudget: value_bad = wdata[ReadsW-1:0] == '0 || 32'(wdata[ReadsW-1:0]) > ReadBudgetMax;
+      AddrRetryCount: value_bad = 32'(wdata[ReadsW-1:0]) > NumRetry;
+      AddrValleyCtrl: value_bad = wdata[8+:OffsetW] == '0 || 32'(wdata[8+:OffsetW]) > ValleyStepMax;
+      AddrValleyRange: value_bad = $signed(wdata[7:0]) > $signed(wdata[15:8]);
+      AddrRecoveryPerDie: value_bad = wdata[PerDieW-1:0] == '0;
+      AddrSoftRead: begin
+        value_bad = 32'(wdata[StrobeW-1:0]) != SoftStrobesFew &&
+            32'(wdata[StrobeW-1:0]) != SoftStrobesMany;
+      end
+      AddrTrackerSplit: begin
+        value_bad = 32'(wdata[SplitW-1:0]) > WlBitsMax || wdata[8+:SplitW] > wdata[SplitW-1:0];
+      end
+      default: ;
+    endcase
   end
 
   // Read the local registers
@@ -171,7 +265,7 @@ module ks_regs
 
   always_comb begin
     local_rdata = '0;
-    unique case (paddr_i)
+    unique case (addr)
       AddrId: local_rdata = IdValue;
       AddrVersion: local_rdata = VersionValue;
       AddrCap0: local_rdata = Cap0Value;
@@ -194,17 +288,43 @@ module ks_regs
         local_rdata[SlotW-1:0] = recovery_reserve_q;
         local_rdata[16+:SlotW] = member_reserve_q;
       end
-      AddrErrlogData: local_rdata = log_count_q != '0 ? {log_head.info, log_head.code} : '0;
-      AddrErrlogStatus: begin
-        local_rdata[LogCountW-1:0] = log_count_q;
-        local_rdata[16+:LostW] = lost_count_q;
+      AddrSoftCtrl: begin
+        local_rdata[IterW-1:0] = soft_cfg_q.max_iter;
+        local_rdata[8+:NormW]  = soft_cfg_q.norm;
       end
-      default: ;
+      AddrReadBudget: local_rdata = 32'(read_budget_q);
+      AddrRetryCount: local_rdata = 32'(retry_count_q);
+      AddrValleyCtrl: begin
+        local_rdata[ReadsW-1:0] = valley_max_q;
+        local_rdata[8+:OffsetW] = valley_step_q;
+        local_rdata[16] = score_sel_q;
+      end
+      AddrValleyRange: local_rdata = {16'b0, offset_max_q, offset_min_q};
+      AddrRecoveryPerDie: local_rdata = 32'(per_die_q);
+      AddrSoftRead: begin
+        local_rdata[StrobeW-1:0] = soft_strobes_q;
+        local_rdata[8+:SpacingW] = soft_spacing_q;
+      end
+      AddrTrackerCtrl: local_rdata = 32'(trk_cfg_q.enable);
+      AddrTrackerSplit: begin
+        local_rdata[SplitW-1:0] = trk_cfg_q.wl_bits;
+        local_rdata[8+:SplitW]  = trk_cfg_q.group_shift;
+      end
+      AddrTrackerStatus: local_rdata = 32'(trk_busy_i);
+      AddrErrlogData: local_rdata = log_count != '0 ? {log_head.info, log_head.code} : '0;
+      AddrErrlogStatus: begin
+        local_rdata[LogCountW-1:0] = log_count;
+        local_rdata[16+:LostW] = lost_count;
+      end
+      default: begin
+        if (is_retry) begin
+          local_rdata = retry_q[retry_index];
+        end else begin
+          local_rdata = stat_rdata;
+        end
+      end
     endcase
   end
-
-  // Sum the two reserves of a SLOT_RESERVE write
-  assign reserve_over = 32'(pwdata_i[SlotW-1:0]) + 32'(pwdata_i[16+:SlotW]) > ReserveLimit;
 
   // Run the APB access
   always_comb begin
@@ -218,6 +338,8 @@ module ks_regs
     own_err = '{code: ErrApbUnmapped, info: '0};
     log_pop = 1'b0;
     lost_clear = 1'b0;
+    trk_clear_d = 1'b0;
+    stat_clear = 1'b0;
 
     control_d = control_q;
     irq_enable_d = irq_enable_q;
@@ -229,61 +351,107 @@ module ks_regs
     recovery_reserve_d = recovery_reserve_q;
     member_reserve_d = member_reserve_q;
     irq_status_d = irq_status_q;
+    soft_cfg_d = soft_cfg_q;
+    read_budget_d = read_budget_q;
+    retry_count_d = retry_count_q;
+    valley_max_d = valley_max_q;
+    valley_step_d = valley_step_q;
+    score_sel_d = score_sel_q;
+    offset_min_d = offset_min_q;
+    offset_max_d = offset_max_q;
+    per_die_d = per_die_q;
+    soft_strobes_d = soft_strobes_q;
+    soft_spacing_d = soft_spacing_q;
+    retry_d = retry_q;
+    trk_cfg_d = trk_cfg_q;
 
     unique case (state_q)
       ApbIdle: begin
         if (access) begin
-          if (is_read_only && pwrite_i) begin
-            // Refuse a write to a read-only register
-            state_d = ApbDone;
-            pready_d = 1'b1;
-            pslverr_d = 1'b1;
-            own_err_valid = 1'b1;
-            own_err = '{code: ErrApbReadOnly, info: ErrInfoW'(paddr_i)};
-          end else if (pwrite_i && paddr_i == AddrSlotReserve && reserve_over) begin
-            // Refuse reserves that leave no room for a whole read in the unreserved pool
-            state_d = ApbDone;
-            pready_d = 1'b1;
-            pslverr_d = 1'b1;
-            own_err_valid = 1'b1;
-            own_err = '{code: ErrApbValue, info: ErrInfoW'(paddr_i)};
-          end else if (is_forward) begin
-            // Hand the access to the profile unit
-            state_d = ApbForward;
-            prof_req_valid_d = 1'b1;
-            prof_req_d = '{write: pwrite_i, addr: paddr_i, wdata: pwdata_i};
-          end else if (is_local) begin
-            state_d  = ApbDone;
-            pready_d = 1'b1;
-            if (!pwrite_i) begin
-              prdata_d = local_rdata;
-              log_pop = paddr_i == AddrErrlogData && log_count_q != '0;
-              lost_clear = paddr_i == AddrErrlogStatus;
-            end else begin
-              unique case (paddr_i)
-                AddrControl: control_d = pwdata_i[0];
-                AddrIrqStatus: irq_status_d = irq_status_q & ~pwdata_i[IrqW-1:0];
-                AddrIrqEnable: irq_enable_d = pwdata_i[IrqW-1:0];
-                AddrHardCtrl: hard_ctrl_d = pwdata_i[IterW-1:0];
-                AddrHardThresh0: hard_thresh0_d = pwdata_i;
-                AddrHardThresh1: hard_thresh1_d = pwdata_i[15:0];
-                AddrErasedThresh: erased_thresh_d = pwdata_i[ZeroCountW-1:0];
-                AddrReadTimeout: read_timeout_d = pwdata_i[23:0];
-                AddrSlotReserve: begin
-                  recovery_reserve_d = pwdata_i[SlotW-1:0];
-                  member_reserve_d   = pwdata_i[16+:SlotW];
-                end
-                default: ;
-              endcase
-            end
+          state_d = ApbDecode;
+        end
+      end
+      ApbDecode: begin
+        if (is_read_only && write) begin
+          // Refuse a write to a read-only register
+          state_d = ApbDone;
+          pready_d = 1'b1;
+          pslverr_d = 1'b1;
+          own_err_valid = 1'b1;
+          own_err = '{code: ErrApbReadOnly, info: ErrInfoW'(addr)};
+        end else if (is_local && write && value_bad) begin
+          // Refuse a value outside the register's range and keep the old one
+          state_d = ApbDone;
+          pready_d = 1'b1;
+          pslverr_d = 1'b1;
+          own_err_valid = 1'b1;
+          own_err = '{code: ErrApbValue, info: ErrInfoW'(addr)};
+        end else if (is_forward) begin
+          // Hand the access to the profile unit
+          state_d = ApbForward;
+          prof_req_valid_d = 1'b1;
+          prof_req_d = acc_q;
+        end else if (is_local) begin
+          state_d  = ApbDone;
+          pready_d = 1'b1;
+          if (!write) begin
+            prdata_d = local_rdata;
+            log_pop = addr == AddrErrlogData && log_count != '0;
+            lost_clear = addr == AddrErrlogStatus;
+          end else if (is_retry) begin
+            retry_d[retry_index] = wdata;
           end else begin
-            // Refuse an unmapped or unbuilt address
-            state_d = ApbDone;
-            pready_d = 1'b1;
-            pslverr_d = 1'b1;
-            own_err_valid = 1'b1;
-            own_err = '{code: ErrApbUnmapped, info: ErrInfoW'({pwrite_i, paddr_i})};
+            unique case (addr)
+              AddrControl: control_d = wdata[0];
+              AddrIrqStatus: irq_status_d = irq_status_q & ~wdata[IrqW-1:0];
+              AddrIrqEnable: irq_enable_d = wdata[IrqW-1:0];
+              AddrHardCtrl: hard_ctrl_d = wdata[IterW-1:0];
+              AddrHardThresh0: hard_thresh0_d = wdata;
+              AddrHardThresh1: hard_thresh1_d = wdata[15:0];
+              AddrErasedThresh: erased_thresh_d = wdata[ZeroCountW-1:0];
+              AddrReadTimeout: read_timeout_d = wdata[23:0];
+              AddrSlotReserve: begin
+                recovery_reserve_d = wdata[SlotW-1:0];
+                member_reserve_d   = wdata[16+:SlotW];
+              end
+              AddrSoftCtrl: begin
+                soft_cfg_d = '{max_iter: wdata[IterW-1:0], norm: wdata[8+:NormW]};
+              end
+              AddrReadBudget: read_budget_d = wdata[ReadsW-1:0];
+              AddrRetryCount: retry_count_d = wdata[ReadsW-1:0];
+              AddrValleyCtrl: begin
+                valley_max_d  = wdata[ReadsW-1:0];
+                valley_step_d = wdata[8+:OffsetW];
+                score_sel_d   = score_sel_e'(wdata[16]);
+              end
+              AddrValleyRange: begin
+                offset_min_d = wdata[7:0];
+                offset_max_d = wdata[15:8];
+              end
+              AddrRecoveryPerDie: per_die_d = wdata[PerDieW-1:0];
+              AddrSoftRead: begin
+                soft_strobes_d = wdata[StrobeW-1:0];
+                soft_spacing_d = wdata[8+:SpacingW];
+              end
+              AddrTrackerCtrl: begin
+                trk_cfg_d.enable = wdata[0];
+                trk_clear_d = wdata[1];
+              end
+              AddrTrackerSplit: begin
+                trk_cfg_d.wl_bits = wdata[SplitW-1:0];
+                trk_cfg_d.group_shift = wdata[8+:SplitW];
+              end
+              AddrStatClear: stat_clear = wdata[0];
+              default: ;
+            endcase
           end
+        end else begin
+          // Refuse an unmapped or unbuilt address
+          state_d = ApbDone;
+          pready_d = 1'b1;
+          pslverr_d = 1'b1;
+          own_err_valid = 1'b1;
+          own_err = '{code: ErrApbUnmapped, info: ErrInfoW'({write, addr})};
         end
       end
       ApbForward: begin
@@ -299,10 +467,10 @@ module ks_regs
     endcase
 
     // Raise interrupt causes after the write-one-to-clear
-    if (keep_count != '0) begin
+    if (log_added) begin
       irq_status_d[IrqAdded] = 1'b1;
     end
-    if (lost_now != '0) begin
+    if (log_overflow) begin
       irq_status_d[IrqLost] = 1'b1;
     end
   end
@@ -324,6 +492,20 @@ module ks_regs
       read_timeout_q <= ReadTimeoutReset;
       recovery_reserve_q <= RecoveryReserveReset;
       member_reserve_q <= MemberReserveReset;
+      soft_cfg_q <= SoftCfgReset;
+      read_budget_q <= ReadBudgetReset;
+      retry_count_q <= RetryCountReset;
+      valley_max_q <= ValleyMaxReset;
+      valley_step_q <= ValleyStepReset;
+      score_sel_q <= ScoreSelReset;
+      offset_min_q <= OffsetMinReset;
+      offset_max_q <= OffsetMaxReset;
+      per_die_q <= PerDieReset;
+      soft_strobes_q <= SoftStrobesReset;
+      soft_spacing_q <= SoftSpacingReset;
+      retry_q <= '0;
+      trk_cfg_q <= TrkCfgReset;
+      trk_clear_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -341,6 +523,20 @@ module ks_regs
       read_timeout_q <= read_timeout_d;
       recovery_reserve_q <= recovery_reserve_d;
       member_reserve_q <= member_reserve_d;
+      soft_cfg_q <= soft_cfg_d;
+      read_budget_q <= read_budget_d;
+      retry_count_q <= retry_count_d;
+      valley_max_q <= valley_max_d;
+      valley_step_q <= valley_step_d;
+      score_sel_q <= score_sel_d;
+      offset_min_q <= offset_min_d;
+      offset_max_q <= offset_max_d;
+      per_die_q <= per_die_d;
+      soft_strobes_q <= soft_strobes_d;
+      soft_spacing_q <= soft_spacing_d;
+      retry_q <= retry_d;
+      trk_cfg_q <= trk_cfg_d;
+      trk_clear_q <= trk_clear_d;
       irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
@@ -367,86 +563,52 @@ module ks_regs
           member_reserve: member_reserve_q
       };
 
-  // Register the error sources, the register file's own entries last
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_valid_q <= '0;
-    end else begin
-      src_valid_q <= {own_err_valid, err_valid_i};
-    end
-  end
+  assign soft_cfg_o = soft_cfg_q;
 
-  always_ff @(posedge clk_i) begin
-    src_q <= {own_err, err_i};
-  end
+  assign rec_cfg_o = '{
+          read_budget: read_budget_q,
+          retry_count: retry_count_q,
+          valley_max: valley_max_q,
+          valley_step: valley_step_q,
+          score_sel: score_sel_q,
+          offset_min: offset_min_q,
+          offset_max: offset_max_q,
+          per_die: per_die_q,
+          soft_strobes: soft_strobes_q,
+          soft_spacing: soft_spacing_q,
+          retry: retry_table_t'(retry_q)
+      };
 
-  // Rank the entries of one cycle in source order
-  always_comb begin
-    for (int unsigned k = 0; k < NumSources; k++) begin
-      src_rank[k] = '0;
-      for (int unsigned j = 0; j < k; j++) begin
-        src_rank[k] = src_rank[k] + SourceCountW'(src_valid_q[j]);
-      end
-    end
-  end
+  assign trk_cfg_o = trk_cfg_q;
+  assign trk_clear_o = trk_clear_q;
 
-  // Keep as many as fit, counting the slot freed by a pop in the same cycle
-  assign log_space = LogCountW'(LogDepth) - log_count_q + LogCountW'(log_pop);
+  // Count the statistics
+  ks_regs_stat u_stat (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .stat_i  (stat_i),
+      .clear_i (stat_clear),
+      .addr_i  (addr),
+      .mapped_o(stat_mapped),
+      .rdata_o (stat_rdata)
+  );
 
-  always_comb begin
-    keep_count = '0;
-    lost_now   = '0;
-    for (int unsigned k = 0; k < NumSources; k++) begin
-      src_keep[k] = src_valid_q[k] && LogCountW'(src_rank[k]) < log_space;
-      keep_count = keep_count + SourceCountW'(src_keep[k]);
-      lost_now = lost_now + SourceCountW'(src_valid_q[k] && !src_keep[k]);
-    end
-  end
-
-  // Write each kept entry at its rank past the write pointer
-  logic [LogDepth-1:0] log_we;
-  err_t log_wdata[LogDepth];
-
-  always_comb begin
-    for (int unsigned e = 0; e < LogDepth; e++) begin
-      log_we[e] = 1'b0;
-      log_wdata[e] = src_q[0];
-      for (int unsigned k = 0; k < NumSources; k++) begin
-        if (src_keep[k] && LogPtrW'(src_rank[k]) == LogPtrW'(e) - log_wr_ptr_q) begin
-          log_we[e] = 1'b1;
-          log_wdata[e] = src_q[k];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < LogDepth; e++) begin
-      if (log_we[e]) begin
-        log_mem_q[e] <= log_wdata[e];
-      end
-    end
-  end
-
-  assign log_head = log_mem_q[log_rd_ptr_q];
-
-  // Count lost entries, saturating
-  assign lost_sum = (LostW + 1)'(lost_clear ? '0 : lost_count_q) + (LostW + 1)'(lost_now);
-  assign lost_count_d = lost_sum[LostW] ? '1 : lost_sum[LostW-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      log_wr_ptr_q <= '0;
-      log_rd_ptr_q <= '0;
-      log_count_q  <= '0;
-      lost_count_q <= '0;
-    end else begin
-      log_wr_ptr_q <= log_wr_ptr_q + LogPtrW'(keep_count);
-      log_rd_ptr_q <= log_rd_ptr_q + LogPtrW'(log_pop);
-      log_count_q  <= log_count_q - LogCountW'(log_pop) + LogCountW'(keep_count);
-      lost_count_q <= lost_count_d;
-    end
-  end
+  // Keep the error log, the register file's own entries last in each cycle
+  ks_regs_log #(
+      .NUM_SOURCES(NumSources)
+  ) u_log (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .err_valid_i ({own_err_valid, err_valid_i}),
+      .err_i       ({own_err, err_i}),
+      .pop_i       (log_pop),
+      .lost_clear_i(lost_clear),
+      .head_o      (log_head),
+      .count_o     (log_count),
+      .lost_o      (lost_count),
+      .added_o     (log_added),
+      .overflow_o  (log_overflow)
+  );
 
   // Check parameters
   `KS_ASSERT_INIT(g_z_check, MAX_Z < 512)
@@ -463,18 +625,24 @@ module ks_regs
   `KS_ASSERT(apb_wait_state_a, pready_o |-> $past(psel_i && penable_i && !pready_o))
   `KS_ASSERT_KNOWN(apb_ready_known_a, pready_o)
 
+  // Check that only accepted values reach the settings
+  `KS_ASSERT(read_budget_range_a, read_budget_q != '0 && 32'(read_budget_q) <= ReadBudgetMax)
+  `KS_ASSERT(retry_count_range_a, 32'(retry_count_q) <= NumRetry)
+  `KS_ASSERT(valley_step_range_a, valley_step_q != '0 && 32'(valley_step_q) <= ValleyStepMax)
+  `KS_ASSERT(valley_range_order_a, offset_min_q <= offset_max_q)
+  `KS_ASSERT(per_die_range_a, per_die_q != '0)
+  `KS_ASSERT(soft_strobes_range_a, 32'(soft_strobes_q) inside {SoftStrobesFew, SoftStrobesMany})
+  `KS_ASSERT(norm_range_a, 32'(soft_cfg_q.norm) <= NormMax)
+  `KS_ASSERT(split_range_a,
+             32'(trk_cfg_q.wl_bits) <= WlBitsMax && trk_cfg_q.group_shift <= trk_cfg_q.wl_bits)
+  `KS_ASSERT(trk_clear_pulse_a, trk_clear_o |=> !trk_clear_o)
+  `KS_ASSERT_KNOWN(trk_clear_known_a, trk_clear_o)
+
   // Check the profile window handshake
   `KS_ASSERT(prof_rsp_expected_a, prof_rsp_valid_i |-> state_q == ApbForward)
   `KS_ASSERT(prof_req_pulse_a, prof_req_valid_o |=> !prof_req_valid_o)
 
-  // Check the error log
-  `KS_ASSERT(log_count_bound_a, 32'(log_count_q) <= LogDepth)
-  `KS_ASSERT(log_pop_not_empty_a, log_pop |-> log_count_q != '0)
-  `KS_ASSERT(
-      log_fill_matches_a,
-      log_count_q == LogCountW'(LogDepth) || LogPtrW'(log_count_q) == log_wr_ptr_q - log_rd_ptr_q)
-  `KS_ASSERT(log_lost_only_when_full_a,
-             lost_now != '0 |-> 32'(log_count_q) + 32'(keep_count) - 32'(log_pop) == LogDepth)
+  // Check the error log inputs
   `KS_ASSERT_KNOWN(err_valid_known_a, err_valid_i)
   `KS_ASSERT_KNOWN(irq_known_a, irq_o)
 

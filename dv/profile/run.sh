@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+# Build the profile unit testbench and run its tests
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+build=${1:-build/profile}
+jobs=${JOBS:-2}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+tests=("list 201" "share 202" "llr 203" "reset 204")
+max_z_list=(256 128)
+rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv
+  rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile.sv)
+passed=0
+failed=0
+
+for max_z in "${max_z_list[@]}"; do
+  obj=$build/z$max_z
+
+  # Build from random initial state with assertions on
+  echo "== build tb_profile with MAX_Z=$max_z"
+  if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
+    --build-jobs "$jobs" -Irtl/lib -GMAX_Z="$max_z" -Mdir "$obj" -o tb_profile "${rtl[@]}" \
+    dv/profile/tb_profile.sv --top-module tb_profile >"$obj.build.log" 2>&1; then
+    tail -n 20 "$obj.build.log"
+    echo "build failed, log $obj.build.log"
+    failed=$((failed + ${#tests[@]}))
+    continue
+  fi
+
+  # Run each test on its fixed seed
+  for entry in "${tests[@]}"; do
+    name=${entry% *}
+    seed=${entry#* }
+    log=$build/${name}_z$max_z.log
+    echo "== run $name (seed $seed)"
+    timeout 600 "$obj/tb_profile" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +test="$name" +seed="$seed" >"$log" 2>&1
+    rc=$?
+    grep -E "^\[[0-9]+\]" "$log" | sed 's/^/  /'
+    line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+    if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]] &&
+      ! grep -qE "%Error|Assertion failed|assertion .* failed" "$log"; then
+      passed=$((passed + 1))
+      echo "PASS ${name}_z$max_z (${line#*: })"
+    else
+      failed=$((failed + 1))
+      echo "FAIL ${name}_z$max_z (exit $rc, ${line:-no result line}), log $log"
+      grep -m 5 -E "FAIL|Error|error|failed" "$log" | sed 's/^/  /'
+    fi
+  done
+done
+
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
