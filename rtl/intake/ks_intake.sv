@@ -39,10 +39,12 @@ module ks_intake
     output logic         crel_ready_o,
     input  ctx_release_t crel_i,
 
-    // Member context allocation for stripe rebuild
-    input  logic member_req_i,
-    output logic member_gnt_o,
-    output ctx_t member_ctx_o,
+    // Member jobs of stripe rebuild
+    input  logic        mreq_valid_i,
+    output logic        mreq_ready_o,
+    input  member_req_t mreq_i,
+    output logic        mgnt_valid_o,
+    output member_gnt_t mgnt_o,
 
     // Tag and destination lookup, one cycle of latency
     input  logic      info_req_i,
@@ -65,15 +67,21 @@ module ks_intake
   localparam int unsigned InFlightW = $clog2(InFlight + 1);
   localparam int unsigned AlignBits = $clog2(BeatBytes);
 
+  // A member job travels as a descriptor with the member flag set, its
+  // context already taken and its member number in member_index
   typedef struct packed {
     desc_t desc;
     desc_cause_e cause;
+    logic member;
+    ctx_t member_ctx;
   } pending_t;
 
   // Acceptance
   logic desc_ready_d, desc_ready_q;
   logic desc_fire;
+  logic push;
   logic [InFlightW-1:0] in_flight_d, in_flight_q;
+  logic [InFlightW-1:0] host_flight_d, host_flight_q;
   logic [HostCountW-1:0] host_free_d, host_free_q;
   desc_cause_e static_cause;
   logic [DieW:0] stripe_last_die;
@@ -121,19 +129,29 @@ module ks_intake
   logic recycle_pop;
   logic [HostCountW-1:0] recycle_count;
 
-  // Member free list
+  // Member free list and the member request held for the queue
   logic [MEMBER_CTX-1:0] member_free_d, member_free_q;
-  logic member_gnt_q;
+  logic mreq_ready_d, mreq_ready_q;
+  logic mreq_fire;
+  logic member_held_d, member_held_q;
+  member_req_t member_req_q;
   ctx_t member_ctx_q;
-  logic member_alloc;
+  logic member_push;
+  logic member_decide;
+  logic mgnt_valid_q;
+  member_gnt_t mgnt_q;
   logic [MemberIdxW-1:0] member_idx;
+  profile_t member_profile_q[MEMBER_CTX];
 
   // Context release
   logic crel_ready_d, crel_ready_q;
   logic crel_fire;
   logic crel_host;
   logic crel_pending_q;
+  logic crel_member_q;
+  profile_t crel_member_profile_q;
   logic crel_done;
+  profile_t crel_host_profile;
   profile_t crel_profile;
   logic [HostCountW-1:0] host_ctx_used_q;
 
@@ -155,28 +173,60 @@ module ks_intake
     end
   end
 
-  // Accept while a context is kept for every descriptor in flight
+  // Accept while a context is kept for every descriptor in flight. A held
+  // member request enters the queue in a cycle without a descriptor, and
+  // descriptors pause while one is held, so members are never starved.
   assign desc_fire = desc_valid_i && desc_ready_q;
-  assign in_flight_d = in_flight_q + InFlightW'(desc_fire) - InFlightW'(decide);
+  assign member_push = member_held_q && !desc_fire && in_flight_q != InFlightW'(InFlight);
+  assign push = desc_fire || member_push;
+  assign in_flight_d = in_flight_q + InFlightW'(push) - InFlightW'(decide);
+  assign host_flight_d = host_flight_q + InFlightW'(desc_fire) - InFlightW'(decide && !member_decide);
   assign host_free_d = host_free_q - HostCountW'(alloc) + HostCountW'(crel_fire && crel_host);
-  assign desc_ready_d = enable_i && in_flight_d < InFlightW'(InFlight) &&
-      host_free_d > HostCountW'(in_flight_d);
+  assign desc_ready_d = enable_i && !member_held_d && in_flight_d < InFlightW'(InFlight) &&
+      host_free_d > HostCountW'(host_flight_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_ready_q <= 1'b0;
       in_flight_q <= '0;
+      host_flight_q <= '0;
       host_free_q <= HostCountW'(HOST_CTX);
       host_ctx_used_q <= '0;
     end else begin
       desc_ready_q <= desc_ready_d;
       in_flight_q <= in_flight_d;
+      host_flight_q <= host_flight_d;
       host_free_q <= host_free_d;
       host_ctx_used_q <= HostCountW'(HOST_CTX) - host_free_d;
     end
   end
 
-  assign pending_in = '{desc: desc_i, cause: static_cause};
+  // Queue a member job as a valid descriptor of its own die
+  always_comb begin
+    if (desc_fire) begin
+      pending_in = '{desc: desc_i, cause: static_cause, member: 1'b0, member_ctx: '0};
+    end else begin
+      pending_in = '{
+          desc: '{
+              tag: '0,
+              die: member_req_q.die,
+              row: member_req_q.row,
+              cw_index: member_req_q.cw_index,
+              page_type: member_req_q.page_type,
+              profile: member_req_q.profile,
+              bucket: member_req_q.bucket,
+              dest: '0,
+              offsets: member_req_q.offsets,
+              stripe_width: '0,
+              member_index: member_req_q.member,
+              stripe_first_die: '0
+          },
+          cause: DescOk,
+          member: 1'b1,
+          member_ctx: member_ctx_q
+      };
+    end
+  end
 
   // Hold the descriptor until its acquire answers
   ks_fifo #(
@@ -185,7 +235,7 @@ module ks_intake
   ) u_pending (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (desc_fire),
+      .in_valid_i (push),
       .in_ready_o (pending_in_ready),
       .in_data_i  (pending_in),
       .out_valid_o(pending_valid),
@@ -201,9 +251,9 @@ module ks_intake
   ) u_acquire (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (desc_fire),
+      .in_valid_i (push),
       .in_ready_o (acq_in_ready),
-      .in_data_i  (desc_i.profile),
+      .in_data_i  (pending_in.desc.profile),
       .out_valid_o(acq_valid_o),
       .out_ready_i(acq_ready_i),
       .out_data_o (acq_profile_o),
@@ -226,17 +276,21 @@ module ks_intake
       .count_o    (answer_count)
   );
 
-  // Decide the oldest descriptor once its answer is back
-  assign cause = rsp_head.ok ? pending_head.cause : DescBadProfile;
+  // Decide the oldest descriptor once its answer is back. The stripe job
+  // holds a use of a member's profile, so a member's acquire cannot fail.
+  assign cause = rsp_head.ok || pending_head.member ? pending_head.cause : DescBadProfile;
   assign accept = cause == DescOk;
   assign need_release = rsp_head.ok && !accept;
+  assign member_decide = decide && pending_head.member;
   assign prel_free = (!prel_valid_q || prel_ready_i) && !crel_pending_q;
   assign use_new = next_new_q != HostCountW'(HOST_CTX);
 
   always_comb begin
     decide = 1'b0;
     if (pending_valid && rsp_valid) begin
-      if (accept) begin
+      if (pending_head.member) begin
+        decide = !job_valid_q || job_ready_i;
+      end else if (accept) begin
         decide = (!job_valid_q || job_ready_i) && (use_new || recycle_valid);
       end else begin
         decide = (!rej_valid_q || rej_ready_i) && (!need_release || prel_free);
@@ -245,7 +299,7 @@ module ks_intake
   end
 
   // Take never-used contexts first, then recycled ones
-  assign alloc = decide && accept;
+  assign alloc = decide && accept && !pending_head.member;
   assign recycle_pop = alloc && !use_new;
   assign alloc_ctx = use_new ? ctx_t'(next_new_q) : ctx_t'(recycle_head);
 
@@ -265,7 +319,7 @@ module ks_intake
       err_valid_q <= 1'b0;
       err_q <= '{code: ErrNone, info: '0};
     end else begin
-      if (alloc) begin
+      if (alloc || member_decide) begin
         job_valid_q <= 1'b1;
       end else if (job_ready_i) begin
         job_valid_q <= 1'b0;
@@ -283,9 +337,9 @@ module ks_intake
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc) begin
+    if (alloc || member_decide) begin
       job_q <= '{
-          ctx: alloc_ctx,
+          ctx: member_decide ? pending_head.member_ctx : alloc_ctx,
           die: pending_head.desc.die,
           row: pending_head.desc.row,
           cw_index: pending_head.desc.cw_index,
@@ -335,27 +389,36 @@ module ks_intake
       .wdata_i(pending_head.desc.profile),
       .re_i   (crel_fire && crel_host),
       .raddr_i(HostIdxW'(crel_i.ctx)),
-      .rdata_o(crel_profile)
+      .rdata_o(crel_host_profile)
   );
 
-  // Take released contexts back. A host context also returns its profile use.
+  // Take released contexts back, each with its profile use
   assign crel_fire = crel_valid_i && crel_ready_q;
   assign crel_host = 32'(crel_i.ctx) < HOST_CTX;
   assign crel_done = crel_pending_q && (!prel_valid_q || prel_ready_i);
-  assign crel_ready_d = !(crel_fire && crel_host) && !(crel_pending_q && !crel_done);
+  assign crel_ready_d = !crel_fire && !(crel_pending_q && !crel_done);
   assign recycle_push = crel_fire && crel_host;
+  assign crel_profile = crel_member_q ? crel_member_profile_q : crel_host_profile;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crel_ready_q   <= 1'b0;
       crel_pending_q <= 1'b0;
+      crel_member_q  <= 1'b0;
     end else begin
       crel_ready_q <= crel_ready_d;
-      if (crel_fire && crel_host) begin
+      if (crel_fire) begin
         crel_pending_q <= 1'b1;
+        crel_member_q  <= !crel_host;
       end else if (crel_done) begin
         crel_pending_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crel_fire && !crel_host) begin
+      crel_member_profile_q <= member_profile_q[MemberIdxW'(32'(crel_i.ctx)-HOST_CTX)];
     end
   end
 
@@ -394,9 +457,8 @@ module ks_intake
     end
   end
 
-  // Grant a member context one cycle after the request. The request is ignored
-  // in the grant cycle, so a requester that drops it on seeing the grant gets
-  // exactly one context.
+  // Take a member request with a free member context, and hold it until it
+  // enters the queue
   always_comb begin
     member_idx = '0;
     for (int i = MEMBER_CTX - 1; i >= 0; i--) begin
@@ -406,11 +468,12 @@ module ks_intake
     end
   end
 
-  assign member_alloc = member_req_i && !member_gnt_q && member_free_q != '0;
+  assign mreq_fire = mreq_valid_i && mreq_ready_q;
+  assign member_held_d = (member_held_q && !member_push) || mreq_fire;
 
   always_comb begin
     member_free_d = member_free_q;
-    if (member_alloc) begin
+    if (mreq_fire) begin
       member_free_d[member_idx] = 1'b0;
     end
     if (crel_fire && !crel_host) begin
@@ -418,19 +481,40 @@ module ks_intake
     end
   end
 
+  assign mreq_ready_d = !member_held_d && member_free_d != '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       member_free_q <= '1;
-      member_gnt_q  <= 1'b0;
+      member_held_q <= 1'b0;
+      mreq_ready_q  <= 1'b0;
     end else begin
       member_free_q <= member_free_d;
-      member_gnt_q  <= member_alloc;
+      member_held_q <= member_held_d;
+      mreq_ready_q  <= mreq_ready_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (member_alloc) begin
+    if (mreq_fire) begin
+      member_req_q <= mreq_i;
       member_ctx_q <= ctx_t'(HOST_CTX + 32'(member_idx));
+      member_profile_q[member_idx] <= mreq_i.profile;
+    end
+  end
+
+  // Report the member context as its job is queued to recovery
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mgnt_valid_q <= 1'b0;
+    end else begin
+      mgnt_valid_q <= member_decide;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (member_decide) begin
+      mgnt_q <= '{member: pending_head.desc.member_index, ctx: pending_head.member_ctx};
     end
   end
 
@@ -442,8 +526,9 @@ module ks_intake
   assign prel_valid_o = prel_valid_q;
   assign prel_profile_o = prel_profile_q;
   assign crel_ready_o = crel_ready_q;
-  assign member_gnt_o = member_gnt_q;
-  assign member_ctx_o = member_ctx_q;
+  assign mreq_ready_o = mreq_ready_q;
+  assign mgnt_valid_o = mgnt_valid_q;
+  assign mgnt_o = mgnt_q;
   assign host_ctx_used_o = (CtxW + 1)'(host_ctx_used_q);
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
@@ -458,7 +543,7 @@ module ks_intake
       if (alloc) begin
         busy_q[CtxIdxW'(alloc_ctx)] <= 1'b1;
       end
-      if (member_alloc) begin
+      if (mreq_fire) begin
         busy_q[HOST_CTX+32'(member_idx)] <= 1'b1;
       end
       if (crel_fire) begin
@@ -474,17 +559,22 @@ module ks_intake
 
   // Check context ownership
   `KS_ASSERT(alloc_free_ctx_a, alloc |-> !busy_q[CtxIdxW'(alloc_ctx)])
-  `KS_ASSERT(member_free_ctx_a, member_alloc |-> !busy_q[HOST_CTX+32'(member_idx)])
+  `KS_ASSERT(member_free_ctx_a,
+             mreq_fire |-> !busy_q[HOST_CTX+32'(member_idx)] && member_free_q[member_idx])
+  `KS_ASSERT(member_acquire_ok_a, decide && pending_head.member |-> rsp_head.ok)
+  `KS_ASSERT(member_held_a, mreq_fire |-> !member_held_q)
+  `KS_ASSERT(member_ctx_range_a, member_decide |-> 32'(pending_head.member_ctx) >= HOST_CTX)
   `KS_ASSERT(crel_busy_ctx_a,
              crel_fire |-> 32'(crel_i.ctx) < NumCtx && busy_q[CtxIdxW'(crel_i.ctx)])
   `KS_ASSERT(alloc_has_ctx_a, alloc |-> use_new || recycle_valid)
   `KS_ASSERT(free_count_a, 32'(host_free_q) == HOST_CTX - 32'(next_new_q) + 32'(recycle_count))
-  `KS_ASSERT(free_covers_flight_a, host_free_q >= HostCountW'(in_flight_q))
+  `KS_ASSERT(free_covers_flight_a, host_free_q >= HostCountW'(host_flight_q))
+  `KS_ASSERT(host_flight_bound_a, host_flight_q <= in_flight_q)
   `KS_ASSERT(recycle_no_overflow_a, recycle_push |-> recycle_in_ready)
   `KS_ASSERT(recycle_no_underflow_a, recycle_pop |-> recycle_valid)
 
   // Check the queues and the answers
-  `KS_ASSERT(pending_room_a, desc_fire |-> pending_in_ready && acq_in_ready)
+  `KS_ASSERT(pending_room_a, push |-> pending_in_ready && acq_in_ready)
   `KS_ASSERT(answer_room_a, acq_rsp_valid_i |-> rsp_in_ready)
   `KS_ASSERT(answer_expected_a, rsp_valid |-> pending_valid)
   `KS_ASSERT(flight_bound_a, 32'(in_flight_q) <= InFlight)
@@ -498,7 +588,9 @@ module ks_intake
   `KS_ASSERT(rej_stable_a, rej_valid_o && !rej_ready_i |=> rej_valid_o && $stable(rej_o))
   `KS_ASSERT(prel_stable_a, prel_valid_o && !prel_ready_i |=> prel_valid_o && $stable
                             (prel_profile_o))
-  `KS_ASSERT(member_pulse_a, member_gnt_o |=> !member_gnt_o)
+  `KS_ASSERT(mreq_stable_a, mreq_valid_i && !mreq_ready_o |=> mreq_valid_i && $stable(mreq_i))
+  `KS_ASSERT_KNOWN(mreq_ready_known_a, mreq_ready_o)
+  `KS_ASSERT_KNOWN(mgnt_valid_known_a, mgnt_valid_o)
   `KS_ASSERT_KNOWN(desc_ready_known_a, desc_ready_o)
   `KS_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
   `KS_ASSERT_KNOWN(rej_valid_known_a, rej_valid_o)

@@ -5,7 +5,8 @@
 module ks_postdec
   import ks_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 3
+    parameter int unsigned NUM_SRC  = 5,
+    parameter int unsigned HOST_CTX = 256
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -22,6 +23,14 @@ module ks_postdec
     output logic     verd_valid_o,
     input  logic     verd_ready_i,
     output verdict_t verd_o,
+
+    // Member payloads and their CRC outcomes, to stripe rebuild
+    output logic          mpay_valid_o,
+    input  logic          mpay_ready_i,
+    output payload_beat_t mpay_o,
+    output logic          mcrc_valid_o,
+    input  logic          mcrc_ready_i,
+    output member_crc_t   mcrc_o,
 
     input  logic    fin_valid_i,
     output logic    fin_ready_o,
@@ -86,6 +95,7 @@ module ks_postdec
   logic rec_ready;
   logic [SrcW-1:0] rec_src;
   ctx_t rec_ctx;
+  logic rec_member;
   logic [AddrW-1:0] rec_dest;
   logic [ByteOffW-1:0] rec_tail;
   logic [BeatCountW-1:0] rec_beats;
@@ -95,6 +105,12 @@ module ks_postdec
   logic burst_last;
   logic crc_valid;
   logic crc_ok;
+  logic crc_member;
+  ctx_t crc_ctx;
+  logic host_verd_valid;
+  logic host_verd_ready;
+  verdict_t host_verd;
+  logic host_retire;
 
   // Share the info port between destination and tag lookups, round robin
   logic prefer_cpl_q;
@@ -137,6 +153,7 @@ module ks_postdec
 
   ks_postdec_head #(
       .NUM_SRC     (NUM_SRC),
+      .HOST_CTX    (HOST_CTX),
       .MAX_PAYLOADS(MaxPayloads)
   ) u_head (
       .clk_i             (clk_i),
@@ -154,6 +171,7 @@ module ks_postdec
       .rec_ready_i       (rec_ready),
       .rec_src_o         (rec_src),
       .rec_ctx_o         (rec_ctx),
+      .rec_member_o      (rec_member),
       .rec_dest_o        (rec_dest),
       .rec_tail_o        (rec_tail),
       .rec_beats_o       (rec_beats)
@@ -172,6 +190,7 @@ module ks_postdec
       .rec_ready_o  (rec_ready),
       .rec_src_i    (rec_src),
       .rec_ctx_i    (rec_ctx),
+      .rec_member_i (rec_member),
       .rec_dest_i   (rec_dest),
       .rec_tail_i   (rec_tail),
       .rec_beats_i  (rec_beats),
@@ -188,8 +207,13 @@ module ks_postdec
       .burst_ready_i(burst_ready),
       .burst_ctx_o  (burst_ctx),
       .burst_last_o (burst_last),
+      .mpay_valid_o (mpay_valid_o),
+      .mpay_ready_i (mpay_ready_i),
+      .mpay_o       (mpay_o),
       .crc_valid_o  (crc_valid),
-      .crc_ok_o     (crc_ok)
+      .crc_ok_o     (crc_ok),
+      .crc_member_o (crc_member),
+      .crc_ctx_o    (crc_ctx)
   );
 
   assign awid_o    = '0;
@@ -208,19 +232,105 @@ module ks_postdec
       .burst_ready_o(burst_ready),
       .burst_ctx_i  (burst_ctx),
       .burst_last_i (burst_last),
-      .crc_valid_i  (crc_valid),
+      .crc_valid_i  (crc_valid && !crc_member),
       .crc_ok_i     (crc_ok),
       .bid_i        (bid_i),
       .bresp_i      (bresp_i),
       .bvalid_i     (bvalid_i),
       .bready_o     (bready_o),
-      .verd_valid_o (verd_valid_o),
-      .verd_ready_i (verd_ready_i),
-      .verd_o       (verd_o),
-      .retire_o     (retire),
+      .verd_valid_o (host_verd_valid),
+      .verd_ready_i (host_verd_ready),
+      .verd_o       (host_verd),
+      .retire_o     (host_retire),
       .err_valid_o  (err_valid_o),
       .err_o        (err_o)
   );
+
+  // Pass each member CRC outcome to the stripe unit, then its verdict to
+  // recovery. The verdict waits for the outcome's handshake, so the member's
+  // finish can never overtake its payload at the stripe unit.
+  logic member_crc_ready;
+  logic member_verd_valid;
+  logic member_verd_ready;
+  verdict_t member_verd;
+  logic member_verd_in_ready;
+  member_crc_t member_crc_in;
+  logic verd_valid_q;
+  verdict_t verd_q;
+  logic verd_free;
+  logic take_member;
+  logic prefer_member_q;
+
+  verdict_t member_verd_in;
+
+  assign member_crc_in  = '{ctx: crc_ctx, crc_ok: crc_ok};
+  assign member_verd_in = '{ctx: mcrc_o.ctx, crc_ok: mcrc_o.crc_ok, write_ok: 1'b1};
+
+  ks_fifo #(
+      .WIDTH($bits(member_crc_t)),
+      .DEPTH(MaxPayloads)
+  ) u_member_crc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (crc_valid && crc_member),
+      .in_ready_o (member_crc_ready),
+      .in_data_i  (member_crc_in),
+      .out_valid_o(mcrc_valid_o),
+      .out_ready_i(mcrc_ready_i),
+      .out_data_o (mcrc_o),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed, the payload credits bound it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  ks_fifo #(
+      .WIDTH($bits(verdict_t)),
+      .DEPTH(MaxPayloads)
+  ) u_member_verd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mcrc_valid_o && mcrc_ready_i),
+      .in_ready_o (member_verd_in_ready),
+      .in_data_i  (member_verd_in),
+      .out_valid_o(member_verd_valid),
+      .out_ready_i(member_verd_ready),
+      .out_data_o (member_verd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed, the payload credits bound it
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Merge host and member verdicts, alternating when both wait
+  assign verd_free = !verd_valid_q || verd_ready_i;
+  assign take_member = member_verd_valid && (!host_verd_valid || prefer_member_q);
+  assign member_verd_ready = verd_free && take_member;
+  assign host_verd_ready = verd_free && !take_member;
+  assign retire = host_retire || (member_verd_valid && member_verd_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verd_valid_q <= 1'b0;
+      prefer_member_q <= 1'b0;
+    end else begin
+      if (verd_free) begin
+        verd_valid_q <= host_verd_valid || member_verd_valid;
+      end
+      if (verd_free && host_verd_valid && member_verd_valid) begin
+        prefer_member_q <= !take_member;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verd_free) begin
+      verd_q <= take_member ? member_verd : host_verd;
+    end
+  end
+
+  assign verd_valid_o = verd_valid_q;
+  assign verd_o = verd_q;
 
   ks_postdec_cpl #(
       .DEPTH(CplDepth)
@@ -244,6 +354,18 @@ module ks_postdec
   );
 
   `KS_ASSERT_INIT(g_src_check, NUM_SRC >= 1)
+  `KS_ASSERT_INIT(g_host_check, HOST_CTX >= 1 && HOST_CTX <= MaxHostCtx)
+
+  // Check the member paths
+  `KS_ASSERT(member_crc_room_a, crc_valid && crc_member |-> member_crc_ready)
+  `KS_ASSERT(member_verd_room_a, mcrc_valid_o && mcrc_ready_i |-> member_verd_in_ready)
+  `KS_ASSERT(member_crc_ctx_a, mcrc_valid_o |-> 32'(mcrc_o.ctx) >= HOST_CTX)
+  `KS_ASSERT(member_beat_ctx_a, mpay_valid_o |-> 32'(mpay_o.ctx) >= HOST_CTX)
+  `KS_ASSERT(one_retire_a, !(host_retire && member_verd_valid && member_verd_ready))
+  `KS_ASSERT(mcrc_stable_a, mcrc_valid_o && !mcrc_ready_i |=> mcrc_valid_o && $stable(mcrc_o))
+  `KS_ASSERT(verd_stable_a, verd_valid_o && !verd_ready_i |=> verd_valid_o && $stable(verd_o))
+  `KS_ASSERT_KNOWN(mcrc_valid_known_a, mcrc_valid_o)
+  `KS_ASSERT_KNOWN(verd_valid_known_a, verd_valid_o)
 
   // Check the info port sharing
   `KS_ASSERT(lookup_one_gnt_a, !(head_lookup_gnt && cpl_lookup_gnt))
@@ -276,7 +398,8 @@ module ks_postdec
     reset_edges <= rst_ni ? 0 : reset_edges + 1;
   end
 
-  assign outputs_active = awvalid_o || wvalid_o || bready_o || cpl_valid_o || verd_valid_o;
+  assign outputs_active = awvalid_o || wvalid_o || bready_o || cpl_valid_o || verd_valid_o ||
+      mpay_valid_o || mcrc_valid_o;
 
   `KS_ASSERT_CLK(quiet_in_reset_a, !rst_ni && reset_edges != 0 |-> !outputs_active, clk_i, 1'b1)
 `endif

@@ -6,6 +6,7 @@ module ks_postdec_head
   import ks_pkg::*;
 #(
     parameter int unsigned NUM_SRC = 3,
+    parameter int unsigned HOST_CTX = 256,
     parameter int unsigned MAX_PAYLOADS = 8,
     localparam int unsigned SrcW = NUM_SRC > 1 ? $clog2(NUM_SRC) : 1,
     localparam int unsigned BeatCountW = PayloadBytesW - 4,
@@ -36,6 +37,7 @@ module ks_postdec_head
     input  logic                  rec_ready_i,
     output logic [      SrcW-1:0] rec_src_o,
     output ctx_t                  rec_ctx_o,
+    output logic                  rec_member_o,
     output logic [     AddrW-1:0] rec_dest_o,
     output logic [  ByteOffW-1:0] rec_tail_o,
     output logic [BeatCountW-1:0] rec_beats_o
@@ -56,6 +58,7 @@ module ks_postdec_head
   logic [CreditW-1:0] inflight_q;
   logic [SrcW-1:0] src_q;
   ctx_t ctx_q;
+  logic member_q;
   logic [PayloadBytesW-1:0] bytes_q;
   logic [AddrW-1:0] dest_q;
 
@@ -90,11 +93,12 @@ module ks_postdec_head
     end
   end
 
-  // Step through lookup and hand-off
+  // Step through lookup and hand-off. A member payload goes to the stripe
+  // unit, so it needs no destination.
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      HeadIdle:   if (select) state_d = HeadLookup;
+      HeadIdle:   if (select) state_d = 32'(first_beat.ctx) >= HOST_CTX ? HeadPush : HeadLookup;
       HeadLookup: if (lookup_gnt_i) state_d = HeadWait;
       HeadWait:   if (lookup_rsp_valid_i) state_d = HeadPush;
       HeadPush:   if (rec_ready_i) state_d = HeadIdle;
@@ -116,9 +120,11 @@ module ks_postdec_head
 
   always_ff @(posedge clk_i) begin
     if (select) begin
-      src_q   <= gnt_idx;
-      ctx_q   <= first_beat.ctx;
-      bytes_q <= first_beat.bytes;
+      src_q    <= gnt_idx;
+      ctx_q    <= first_beat.ctx;
+      member_q <= 32'(first_beat.ctx) >= HOST_CTX;
+      bytes_q  <= first_beat.bytes;
+      dest_q   <= '0;
     end
     if (state_q == HeadWait && lookup_rsp_valid_i) begin
       dest_q <= lookup_rsp_dest_i;
@@ -134,6 +140,7 @@ module ks_postdec_head
   assign rec_valid_o = state_q == HeadPush;
   assign rec_src_o = src_q;
   assign rec_ctx_o = ctx_q;
+  assign rec_member_o = member_q;
   assign rec_dest_o = dest_q;
   assign rec_tail_o = bytes_q[ByteOffW-1:0];
   assign rec_beats_o = BeatCountW'(byte_sum >> ByteOffW);

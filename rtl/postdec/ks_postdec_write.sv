@@ -25,6 +25,7 @@ module ks_postdec_write
     output logic                  rec_ready_o,
     input  logic [      SrcW-1:0] rec_src_i,
     input  ctx_t                  rec_ctx_i,
+    input  logic                  rec_member_i,
     input  logic [     AddrW-1:0] rec_dest_i,
     input  logic [  ByteOffW-1:0] rec_tail_i,
     input  logic [BeatCountW-1:0] rec_beats_i,
@@ -45,9 +46,16 @@ module ks_postdec_write
     output ctx_t burst_ctx_o,
     output logic burst_last_o,
 
+    // Beats of member payloads, which are not written
+    output logic          mpay_valid_o,
+    input  logic          mpay_ready_i,
+    output payload_beat_t mpay_o,
+
     // CRC check of each payload, in payload order
     output logic crc_valid_o,
-    output logic crc_ok_o
+    output logic crc_ok_o,
+    output logic crc_member_o,
+    output ctx_t crc_ctx_o
 );
 
   localparam int unsigned MaxBurst = 16;
@@ -59,6 +67,7 @@ module ks_postdec_write
   localparam int unsigned WDepth = 2;
   localparam int unsigned WCountW = $clog2(WDepth + 1);
   localparam int unsigned RecDepth = 2;
+  localparam int unsigned CrcDepth = 4;
 
   typedef struct packed {
     ctx_t ctx;
@@ -69,6 +78,7 @@ module ks_postdec_write
   typedef struct packed {
     logic [SrcW-1:0] src;
     ctx_t ctx;
+    logic member;
     logic [PageBeatW-1:0] page;
     logic [ByteOffW-1:0] tail;
     logic [BeatCountW-1:0] beats;
@@ -107,6 +117,7 @@ module ks_postdec_write
   assign w_rec_in = '{
           src: rec_src_i,
           ctx: rec_ctx_i,
+          member: rec_member_i,
           page: rec_dest_i[PageW-1:ByteOffW],
           tail: rec_tail_i,
           beats: rec_beats_i
@@ -118,7 +129,7 @@ module ks_postdec_write
   ) u_aw_rec (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rec_push),
+      .in_valid_i (rec_push && !rec_member_i),
       .in_ready_o (aw_rec_ready),
       .in_data_i  (aw_rec_in),
       .out_valid_o(aw_rec_valid),
@@ -232,6 +243,7 @@ module ks_postdec_write
   logic [PageBeatW-1:0] cur_page_q, cur_page_d;
   logic [ByteOffW-1:0] cur_tail_q, cur_tail_d;
   logic cur_first_q, cur_first_d;
+  logic cur_member_q, cur_member_d;
   logic [NUM_SRC-1:0] src_ready_q, src_ready_d;
 
   logic crc_ready;
@@ -249,6 +261,13 @@ module ks_postdec_write
   logic [WCountW-1:0] w_count;
   logic [WCountW-1:0] w_count_next;
   logic w_room;
+  logic w_push;
+  logic m_push;
+  logic m_pop;
+  logic m_ready;
+  logic [WCountW-1:0] m_count;
+  logic [WCountW-1:0] m_count_next;
+  logic m_room;
 
   // Offer the current source's beat to the W queue and the CRC together
   assign offer = |(pay_valid_i & src_ready_q);
@@ -286,13 +305,14 @@ module ks_postdec_write
   // Advance within the payload and load the next record at its end
   always_comb begin
     cur_valid_d = cur_valid_q;
-    cur_src_d   = cur_src_q;
-    cur_ctx_d   = cur_ctx_q;
-    cur_left_d  = cur_left_q;
+    cur_src_d = cur_src_q;
+    cur_ctx_d = cur_ctx_q;
+    cur_left_d = cur_left_q;
     cur_burst_d = cur_burst_q;
-    cur_page_d  = cur_page_q;
-    cur_tail_d  = cur_tail_q;
+    cur_page_d = cur_page_q;
+    cur_tail_d = cur_tail_q;
     cur_first_d = cur_first_q;
+    cur_member_d = cur_member_q;
     if (take) begin
       cur_left_d  = cur_left_q - 1'b1;
       cur_page_d  = cur_page_q + 1'b1;
@@ -308,50 +328,58 @@ module ks_postdec_write
     end
     if (w_load) begin
       cur_valid_d = 1'b1;
-      cur_src_d   = w_rec.src;
-      cur_ctx_d   = w_rec.ctx;
-      cur_left_d  = w_rec.beats;
+      cur_src_d = w_rec.src;
+      cur_ctx_d = w_rec.ctx;
+      cur_left_d = w_rec.beats;
       cur_burst_d = burst_beats(w_rec.beats, w_rec.page);
-      cur_page_d  = w_rec.page;
-      cur_tail_d  = w_rec.tail;
+      cur_page_d = w_rec.page;
+      cur_tail_d = w_rec.tail;
       cur_first_d = 1'b1;
+      cur_member_d = w_rec.member;
     end
   end
 
   assign w_load = w_rec_valid && (!cur_valid_q || (take && beat_last));
 
-  // Grant next cycle's beat only while the W queue keeps a free entry
+  // Grant next cycle's beat only while its queue keeps a free entry
+  assign w_push = take && !cur_member_q;
+  assign m_push = take && cur_member_q;
   assign w_pop = wvalid_o && wready_i;
-  assign w_count_next = w_count + WCountW'(take) - WCountW'(w_pop);
+  assign m_pop = mpay_valid_o && mpay_ready_i;
+  assign w_count_next = w_count + WCountW'(w_push) - WCountW'(w_pop);
+  assign m_count_next = m_count + WCountW'(m_push) - WCountW'(m_pop);
   assign w_room = w_count_next != WCountW'(WDepth);
+  assign m_room = m_count_next != WCountW'(WDepth);
 
   always_comb begin
     src_ready_d = '0;
     for (int unsigned i = 0; i < NUM_SRC; i++) begin
-      src_ready_d[i] = w_room && cur_valid_d && cur_src_d == SrcW'(i);
+      src_ready_d[i] = (cur_member_d ? m_room : w_room) && cur_valid_d && cur_src_d == SrcW'(i);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-      cur_src_q   <= '0;
-      cur_ctx_q   <= '0;
-      cur_left_q  <= '0;
+      cur_src_q <= '0;
+      cur_ctx_q <= '0;
+      cur_left_q <= '0;
       cur_burst_q <= '0;
-      cur_page_q  <= '0;
-      cur_tail_q  <= '0;
+      cur_page_q <= '0;
+      cur_tail_q <= '0;
       cur_first_q <= 1'b0;
+      cur_member_q <= 1'b0;
       src_ready_q <= '0;
     end else begin
       cur_valid_q <= cur_valid_d;
-      cur_src_q   <= cur_src_d;
-      cur_ctx_q   <= cur_ctx_d;
-      cur_left_q  <= cur_left_d;
+      cur_src_q <= cur_src_d;
+      cur_ctx_q <= cur_ctx_d;
+      cur_left_q <= cur_left_d;
       cur_burst_q <= cur_burst_d;
-      cur_page_q  <= cur_page_d;
-      cur_tail_q  <= cur_tail_d;
+      cur_page_q <= cur_page_d;
+      cur_tail_q <= cur_tail_d;
       cur_first_q <= cur_first_d;
+      cur_member_q <= cur_member_d;
       src_ready_q <= src_ready_d;
     end
   end
@@ -369,7 +397,7 @@ module ks_postdec_write
   ) u_w_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (take),
+      .in_valid_i (w_push),
       .in_ready_o (w_ready),
       .in_data_i  (w_in),
       .out_valid_o(wvalid_o),
@@ -381,6 +409,47 @@ module ks_postdec_write
   assign wdata_o = w_out.data;
   assign wstrb_o = w_out.strb;
   assign wlast_o = w_out.last;
+
+  ks_fifo #(
+      .WIDTH($bits(payload_beat_t)),
+      .DEPTH(WDepth)
+  ) u_member_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_push),
+      .in_ready_o (m_ready),
+      .in_data_i  (beat),
+      .out_valid_o(mpay_valid_o),
+      .out_ready_i(mpay_ready_i),
+      .out_data_o (mpay_o),
+      .count_o    (m_count)
+  );
+
+  // Tag each CRC outcome with its payload, which ends 3 cycles earlier
+  logic tag_ready;
+  logic tag_valid;
+  logic [CtxW:0] tag;
+
+  ks_fifo #(
+      .WIDTH(CtxW + 1),
+      .DEPTH(CrcDepth)
+  ) u_crc_tag (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (take && beat_last),
+      .in_ready_o (tag_ready),
+      .in_data_i  ({cur_member_q, cur_ctx_q}),
+      .out_valid_o(tag_valid),
+      .out_ready_i(crc_valid_o),
+      .out_data_o (tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Fill level not needed, the ready is enough
+      .count_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign crc_member_o = tag[CtxW];
+  assign crc_ctx_o = tag[CtxW-1:0];
 
   // Check the payload with its own trailing CRC field
   ks_crc32 u_crc (
@@ -418,7 +487,12 @@ module ks_postdec_write
 
   // Check the beats a source hands over
   `KS_ASSERT(ready_onehot_a, $onehot0(src_ready_q))
-  `KS_ASSERT(w_queue_room_a, take |-> w_ready)
+  `KS_ASSERT(w_queue_room_a, w_push |-> w_ready)
+  `KS_ASSERT(member_queue_room_a, m_push |-> m_ready)
+  `KS_ASSERT(crc_tag_room_a, take && beat_last |-> tag_ready)
+  `KS_ASSERT(crc_tag_valid_a, crc_valid_o |-> tag_valid)
+  `KS_ASSERT(mpay_stable_a, mpay_valid_o && !mpay_ready_i |=> mpay_valid_o && $stable(mpay_o))
+  `KS_ASSERT_KNOWN(mpay_valid_known_a, mpay_valid_o)
   `KS_ASSERT(beat_ctx_a, take |-> beat.ctx == cur_ctx_q)
   `KS_ASSERT(beat_last_a, take |-> beat.last == beat_last)
   `KS_ASSERT(beat_tail_a, take |-> beat.bytes[ByteOffW-1:0] == cur_tail_q)
