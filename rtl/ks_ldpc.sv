@@ -1,5 +1,7 @@
 // Kingsnake-LDPC top level
 
+`include "ks_assert.svh"
+
 module ks_ldpc
   import ks_pkg::*;
 #(
@@ -72,6 +74,13 @@ module ks_ldpc
 );
 
   localparam int unsigned NumCtx = HOST_CTX + MEMBER_CTX;
+  localparam int unsigned NumReaders = NUM_HARD_DEC + 1;
+  localparam int unsigned SoftReader = NUM_HARD_DEC;
+  localparam int unsigned NumPaySrc = NUM_HARD_DEC + 2;
+  localparam int unsigned SoftSrc = NUM_HARD_DEC;
+  localparam int unsigned StripeSrc = NUM_HARD_DEC + 1;
+  localparam bit BuildFits = MAX_Z <= MaxZ && NUM_HARD_DEC >= 1 && HOST_CTX <= MaxHostCtx &&
+      MEMBER_CTX <= MaxMemberCtx && NUM_SLOTS <= MaxSlots && NUM_DIES <= MaxDies;
 
   logic rst_n;
 
@@ -82,8 +91,16 @@ module ks_ldpc
       .rst_no(rst_n)
   );
 
+  // Settings and status
   cfg_t cfg;
+  soft_cfg_t soft_cfg;
+  rec_cfg_t rec_cfg;
+  trk_cfg_t trk_cfg;
+  logic trk_clear;
+  logic trk_busy;
   status_t status;
+  stat_evt_t stat_d;
+  stat_evt_t stat_q;
 
   // Register window of the profile unit
   logic prof_req_valid;
@@ -107,6 +124,16 @@ module ks_ldpc
   logic inval_valid;
   profile_t inval_profile;
 
+  // Circulant list and LLR fetch of the soft decoder
+  logic list_req_valid, list_req_ready;
+  profile_t list_req_profile;
+  logic list_valid, list_ready;
+  circ_beat_t list_beat;
+  logic llr_req_valid, llr_req_ready;
+  llr_key_t llr_req;
+  logic llr_rsp_valid;
+  llr_set_t llr_rsp;
+
   // Intake to recovery, post-decode check
   logic job_valid, job_ready;
   job_t job;
@@ -126,25 +153,64 @@ module ks_ldpc
   logic sevt_valid, sevt_ready;
   stg_event_t sevt;
 
+  // Staging readers: the hard decoders, then the soft decoder
+  logic [NumReaders-1:0] rd_req_valid, rd_req_ready;
+  stg_read_t [NumReaders-1:0] rd_req;
+  logic [NumReaders-1:0] rd_data_valid;
+  beat_t [NumReaders-1:0] rd_data;
+  logic [NumReaders-1:0] free_valid, free_ready;
+  slot_t [NumReaders-1:0] free_slot;
+
   // Hard decoders
   logic [NUM_HARD_DEC-1:0] disp_valid, disp_ready;
   hard_disp_t [NUM_HARD_DEC-1:0] disp;
   logic [NUM_HARD_DEC-1:0] hres_valid, hres_ready;
   hard_result_t [NUM_HARD_DEC-1:0] hres;
-  logic [NUM_HARD_DEC-1:0] rd_req_valid, rd_req_ready;
-  stg_read_t [NUM_HARD_DEC-1:0] rd_req;
-  logic [NUM_HARD_DEC-1:0] rd_data_valid;
-  beat_t [NUM_HARD_DEC-1:0] rd_data;
-  logic [NUM_HARD_DEC-1:0] free_valid, free_ready;
-  slot_t [NUM_HARD_DEC-1:0] free_slot;
-  logic [NUM_HARD_DEC-1:0] pay_valid, pay_ready;
-  payload_beat_t [NUM_HARD_DEC-1:0] pay;
+
+  // Soft decoder
+  logic sdisp_valid, sdisp_ready;
+  soft_disp_t sdisp;
+  logic sres_valid, sres_ready;
+  soft_result_t sres;
+
+  // Payload sources: the hard decoders, the soft decoder and stripe rebuild
+  logic [NumPaySrc-1:0] pay_valid, pay_ready;
+  payload_beat_t [NumPaySrc-1:0] pay;
+
+  // Threshold tracker
+  logic trk_lk_valid, trk_lk_ready;
+  trk_lookup_t trk_lk;
+  logic trk_ans_valid, trk_ans_ready;
+  trk_answer_t trk_ans;
+  logic trk_up_valid, trk_up_ready;
+  trk_update_t trk_up;
+  logic trk_hit, trk_miss;
+
+  // Stripe rebuild
+  logic rb_valid, rb_ready;
+  job_t rb;
+  logic stres_valid, stres_ready;
+  stripe_result_t stres;
+  logic mfin_valid, mfin_ready;
+  finish_t mfin;
+  logic mabort_valid, mabort_ready;
+  ctx_t mabort_ctx;
+  logic mreq_valid, mreq_ready;
+  member_req_t mreq;
+  logic mgnt_valid;
+  member_gnt_t mgnt;
+  logic mpay_valid, mpay_ready;
+  payload_beat_t mpay;
+  logic mcrc_valid, mcrc_ready;
+  member_crc_t mcrc;
+  logic rebuild;
 
   // Post-decode check and recovery
   logic verd_valid, verd_ready;
   verdict_t verd;
   logic fin_valid, fin_ready;
   finish_t fin;
+  rec_stat_t rec_stat;
 
   // Error log sources
   logic [NumErrSources-1:0] err_valid;
@@ -161,6 +227,32 @@ module ks_ldpc
           free_slots: free_slots,
           intake_ready: desc_ready_o
       };
+
+  // Gather the statistics events of each cycle
+  always_comb begin
+    stat_d = '0;
+    stat_d.cpl = cpl_valid_o && cpl_ready_i;
+    stat_d.status = cpl_o.status;
+    stat_d.step = cpl_o.step;
+    stat_d.read = freq_valid_o && freq_ready_i;
+    stat_d.soft_read = freq_valid_o && freq_ready_i && freq_o.strobes > StrobeW'(1);
+    stat_d.hard_dec = rec_stat.hard_dec;
+    stat_d.soft_dec = rec_stat.soft_dec;
+    stat_d.iterations = rec_stat.iterations;
+    stat_d.corrected = rec_stat.corrected;
+    stat_d.rebuild = rebuild;
+    stat_d.tracker_hit = trk_hit;
+    stat_d.tracker_miss = trk_miss;
+    stat_d.read_timeout = rec_stat.read_timeout;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= stat_d;
+    end
+  end
 
   ks_regs #(
       .MAX_Z       (MAX_Z),
@@ -184,7 +276,13 @@ module ks_ldpc
       .prdata_o        (prdata_o),
       .pslverr_o       (pslverr_o),
       .cfg_o           (cfg),
+      .soft_cfg_o      (soft_cfg),
+      .rec_cfg_o       (rec_cfg),
+      .trk_cfg_o       (trk_cfg),
+      .trk_clear_o     (trk_clear),
       .status_i        (status),
+      .trk_busy_i      (trk_busy),
+      .stat_i          (stat_q),
       .prof_req_valid_o(prof_req_valid),
       .prof_req_o      (prof_req),
       .prof_rsp_valid_i(prof_rsp_valid),
@@ -198,30 +296,41 @@ module ks_ldpc
       .MAX_Z        (MAX_Z),
       .NUM_MAP_PORTS(NUM_HARD_DEC)
   ) u_profile (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .reg_req_valid_i  (prof_req_valid),
-      .reg_req_i        (prof_req),
-      .reg_rsp_valid_o  (prof_rsp_valid),
-      .reg_rsp_o        (prof_rsp),
-      .acq_valid_i      (acq_valid),
-      .acq_ready_o      (acq_ready),
-      .acq_profile_i    (acq_profile),
-      .acq_rsp_valid_o  (acq_rsp_valid),
-      .acq_rsp_o        (acq_rsp),
-      .rel_valid_i      (prel_valid),
-      .rel_ready_o      (prel_ready),
-      .rel_profile_i    (prel_profile),
-      .map_req_valid_i  (map_req_valid),
-      .map_req_ready_o  (map_req_ready),
-      .map_req_profile_i(map_req_profile),
-      .map_valid_o      (map_valid),
-      .map_ready_i      (map_ready),
-      .map_o            (map_beat),
-      .inval_valid_o    (inval_valid),
-      .inval_profile_o  (inval_profile),
-      .err_valid_o      (err_valid[2]),
-      .err_o            (err[2])
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .reg_req_valid_i   (prof_req_valid),
+      .reg_req_i         (prof_req),
+      .reg_rsp_valid_o   (prof_rsp_valid),
+      .reg_rsp_o         (prof_rsp),
+      .acq_valid_i       (acq_valid),
+      .acq_ready_o       (acq_ready),
+      .acq_profile_i     (acq_profile),
+      .acq_rsp_valid_o   (acq_rsp_valid),
+      .acq_rsp_o         (acq_rsp),
+      .rel_valid_i       (prel_valid),
+      .rel_ready_o       (prel_ready),
+      .rel_profile_i     (prel_profile),
+      .map_req_valid_i   (map_req_valid),
+      .map_req_ready_o   (map_req_ready),
+      .map_req_profile_i (map_req_profile),
+      .map_valid_o       (map_valid),
+      .map_ready_i       (map_ready),
+      .map_o             (map_beat),
+      .list_req_valid_i  (list_req_valid),
+      .list_req_ready_o  (list_req_ready),
+      .list_req_profile_i(list_req_profile),
+      .list_valid_o      (list_valid),
+      .list_ready_i      (list_ready),
+      .list_o            (list_beat),
+      .llr_req_valid_i   (llr_req_valid),
+      .llr_req_ready_o   (llr_req_ready),
+      .llr_req_i         (llr_req),
+      .llr_rsp_valid_o   (llr_rsp_valid),
+      .llr_rsp_o         (llr_rsp),
+      .inval_valid_o     (inval_valid),
+      .inval_profile_o   (inval_profile),
+      .err_valid_o       (err_valid[2]),
+      .err_o             (err[2])
   );
 
   ks_intake #(
@@ -252,12 +361,11 @@ module ks_ldpc
       .crel_valid_i   (crel_valid),
       .crel_ready_o   (crel_ready),
       .crel_i         (crel),
-      // Member contexts are taken only by stripe rebuild, which is not built
-      /* verilator lint_off PINCONNECTEMPTY */
-      .member_req_i   (1'b0),
-      .member_gnt_o   (),
-      .member_ctx_o   (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .mreq_valid_i   (mreq_valid),
+      .mreq_ready_o   (mreq_ready),
+      .mreq_i         (mreq),
+      .mgnt_valid_o   (mgnt_valid),
+      .mgnt_o         (mgnt),
       .info_req_i     (info_req),
       .info_ctx_i     (info_ctx),
       .info_o         (info),
@@ -269,7 +377,7 @@ module ks_ldpc
   ks_staging #(
       .NUM_SLOTS  (NUM_SLOTS),
       .NUM_CTX    (NumCtx),
-      .NUM_READERS(NUM_HARD_DEC)
+      .NUM_READERS(NumReaders)
   ) u_staging (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
@@ -312,6 +420,7 @@ module ks_ldpc
       .rst_ni         (rst_n),
       .erased_thresh_i(cfg.erased_thresh),
       .read_timeout_i (cfg.read_timeout),
+      .rec_cfg_i      (rec_cfg),
       .job_valid_i    (job_valid),
       .job_ready_o    (job_ready),
       .job_i          (job),
@@ -342,9 +451,56 @@ module ks_ldpc
       .crel_valid_o   (crel_valid),
       .crel_ready_i   (crel_ready),
       .crel_o         (crel),
+      .trk_lk_valid_o (trk_lk_valid),
+      .trk_lk_ready_i (trk_lk_ready),
+      .trk_lk_o       (trk_lk),
+      .trk_ans_valid_i(trk_ans_valid),
+      .trk_ans_ready_o(trk_ans_ready),
+      .trk_ans_i      (trk_ans),
+      .trk_up_valid_o (trk_up_valid),
+      .trk_up_ready_i (trk_up_ready),
+      .trk_up_o       (trk_up),
+      .sdisp_valid_o  (sdisp_valid),
+      .sdisp_ready_i  (sdisp_ready),
+      .sdisp_o        (sdisp),
+      .sres_valid_i   (sres_valid),
+      .sres_ready_o   (sres_ready),
+      .sres_i         (sres),
+      .rb_valid_o     (rb_valid),
+      .rb_ready_i     (rb_ready),
+      .rb_o           (rb),
+      .stres_valid_i  (stres_valid),
+      .stres_ready_o  (stres_ready),
+      .stres_i        (stres),
+      .mfin_valid_o   (mfin_valid),
+      .mfin_ready_i   (mfin_ready),
+      .mfin_o         (mfin),
+      .mabort_valid_i (mabort_valid),
+      .mabort_ready_o (mabort_ready),
+      .mabort_ctx_i   (mabort_ctx),
       .held_ctx_o     (held_ctx),
+      .stat_o         (rec_stat),
       .err_valid_o    (err_valid[3]),
       .err_o          (err[3])
+  );
+
+  ks_tracker u_tracker (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (trk_cfg),
+      .clear_i    (trk_clear),
+      .busy_o     (trk_busy),
+      .lk_valid_i (trk_lk_valid),
+      .lk_ready_o (trk_lk_ready),
+      .lk_i       (trk_lk),
+      .ans_valid_o(trk_ans_valid),
+      .ans_ready_i(trk_ans_ready),
+      .ans_o      (trk_ans),
+      .up_valid_i (trk_up_valid),
+      .up_ready_o (trk_up_ready),
+      .up_i       (trk_up),
+      .hit_o      (trk_hit),
+      .miss_o     (trk_miss)
   );
 
   // Hard decoders
@@ -384,8 +540,87 @@ module ks_ldpc
     );
   end
 
+  ks_soft_dec #(
+      .LANES(SOFT_LANES),
+      .MAX_Z(MAX_Z)
+  ) u_soft_dec (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (soft_cfg),
+      .disp_valid_i      (sdisp_valid),
+      .disp_ready_o      (sdisp_ready),
+      .disp_i            (sdisp),
+      .list_req_valid_o  (list_req_valid),
+      .list_req_ready_i  (list_req_ready),
+      .list_req_profile_o(list_req_profile),
+      .list_valid_i      (list_valid),
+      .list_ready_o      (list_ready),
+      .list_i            (list_beat),
+      .inval_valid_i     (inval_valid),
+      .inval_profile_i   (inval_profile),
+      .llr_req_valid_o   (llr_req_valid),
+      .llr_req_ready_i   (llr_req_ready),
+      .llr_req_o         (llr_req),
+      .llr_rsp_valid_i   (llr_rsp_valid),
+      .llr_rsp_i         (llr_rsp),
+      .rd_req_valid_o    (rd_req_valid[SoftReader]),
+      .rd_req_ready_i    (rd_req_ready[SoftReader]),
+      .rd_req_o          (rd_req[SoftReader]),
+      .rd_data_valid_i   (rd_data_valid[SoftReader]),
+      .rd_data_i         (rd_data[SoftReader]),
+      .free_valid_o      (free_valid[SoftReader]),
+      .free_ready_i      (free_ready[SoftReader]),
+      .free_slot_o       (free_slot[SoftReader]),
+      .res_valid_o       (sres_valid),
+      .res_ready_i       (sres_ready),
+      .res_o             (sres),
+      .pay_valid_o       (pay_valid[SoftSrc]),
+      .pay_ready_i       (pay_ready[SoftSrc]),
+      .pay_o             (pay[SoftSrc])
+  );
+
+  ks_stripe #(
+      .HOST_CTX  (HOST_CTX),
+      .MEMBER_CTX(MEMBER_CTX),
+      .NUM_DIES  (NUM_DIES),
+      .MAX_Z     (MAX_Z)
+  ) u_stripe (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .rb_valid_i    (rb_valid),
+      .rb_ready_o    (rb_ready),
+      .rb_i          (rb),
+      .mreq_valid_o  (mreq_valid),
+      .mreq_ready_i  (mreq_ready),
+      .mreq_o        (mreq),
+      .mgnt_valid_i  (mgnt_valid),
+      .mgnt_i        (mgnt),
+      .mfin_valid_i  (mfin_valid),
+      .mfin_ready_o  (mfin_ready),
+      .mfin_i        (mfin),
+      .mabort_valid_o(mabort_valid),
+      .mabort_ready_i(mabort_ready),
+      .mabort_ctx_o  (mabort_ctx),
+      .mpay_valid_i  (mpay_valid),
+      .mpay_ready_o  (mpay_ready),
+      .mpay_i        (mpay),
+      .mcrc_valid_i  (mcrc_valid),
+      .mcrc_ready_o  (mcrc_ready),
+      .mcrc_i        (mcrc),
+      .stres_valid_o (stres_valid),
+      .stres_ready_i (stres_ready),
+      .stres_o       (stres),
+      .pay_valid_o   (pay_valid[StripeSrc]),
+      .pay_ready_i   (pay_ready[StripeSrc]),
+      .pay_o         (pay[StripeSrc]),
+      .rebuild_o     (rebuild),
+      .err_valid_o   (err_valid[5]),
+      .err_o         (err[5])
+  );
+
   ks_postdec #(
-      .NUM_SRC(NUM_HARD_DEC)
+      .NUM_SRC (NumPaySrc),
+      .HOST_CTX(HOST_CTX)
   ) u_postdec (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -404,6 +639,12 @@ module ks_ldpc
       .rej_valid_i (rej_valid),
       .rej_ready_o (rej_ready),
       .rej_i       (rej),
+      .mpay_valid_o(mpay_valid),
+      .mpay_ready_i(mpay_ready),
+      .mpay_o      (mpay),
+      .mcrc_valid_o(mcrc_valid),
+      .mcrc_ready_i(mcrc_ready),
+      .mcrc_o      (mcrc),
       .cpl_valid_o (cpl_valid_o),
       .cpl_ready_i (cpl_ready_i),
       .cpl_o       (cpl_o),
@@ -428,5 +669,13 @@ module ks_ldpc
       .err_valid_o (err_valid[4]),
       .err_o       (err[4])
   );
+
+  `KS_ASSERT_INIT(g_build_check, BuildFits)
+
+  // Check the statistics events
+  `KS_ASSERT_CLK(soft_read_strobes_a, stat_d.soft_read |-> freq_o.strobes inside {3'd3, 3'd7},
+                 clk_i, rst_n)
+  `KS_ASSERT_CLK(tracker_pulse_a, !(trk_hit && trk_miss), clk_i, rst_n)
+  `KS_ASSERT_CLK(one_decode_stat_a, !(rec_stat.hard_dec && rec_stat.soft_dec), clk_i, rst_n)
 
 endmodule

@@ -9,19 +9,29 @@ rtl/lib/ks_rr_arb.sv
 rtl/lib/ks_cshift.sv
 rtl/lib/ks_popcount.sv
 rtl/lib/ks_crc32.sv
+rtl/regs/ks_regs_log.sv
+rtl/regs/ks_regs_stat.sv
 rtl/regs/ks_regs.sv
 rtl/profile/ks_profile_fetch.sv
+rtl/profile/ks_profile_list.sv
 rtl/profile/ks_profile_llr.sv
 rtl/profile/ks_profile.sv
 rtl/intake/ks_intake.sv
+rtl/staging/ks_softbit.sv
 rtl/staging/ks_staging_banks.sv
 rtl/staging/ks_staging_ctx.sv
 rtl/staging/ks_staging_input.sv
 rtl/staging/ks_staging_pool.sv
 rtl/staging/ks_staging.sv
+rtl/tracker/ks_tracker.sv
+rtl/recovery/ks_recovery_pkg.sv
+rtl/recovery/ks_recovery_plan.sv
+rtl/recovery/ks_recovery_step.sv
+rtl/recovery/ks_recovery_die.sv
 rtl/recovery/ks_recovery_core.sv
 rtl/recovery/ks_recovery_issue.sv
 rtl/recovery/ks_recovery_timer.sv
+rtl/recovery/ks_recovery_out.sv
 rtl/recovery/ks_recovery.sv
 rtl/hard_dec/ks_hard_dec_core.sv
 rtl/hard_dec/ks_hard_dec_load.sv
@@ -30,6 +40,15 @@ rtl/hard_dec/ks_hard_dec_set.sv
 rtl/hard_dec/ks_hard_dec_unload.sv
 rtl/hard_dec/ks_hard_dec_weight.sv
 rtl/hard_dec/ks_hard_dec.sv
+rtl/soft_dec/ks_soft_dec_pkg.sv
+rtl/soft_dec/ks_soft_dec_list.sv
+rtl/soft_dec/ks_soft_dec_load.sv
+rtl/soft_dec/ks_soft_dec_seq.sv
+rtl/soft_dec/ks_soft_dec_read.sv
+rtl/soft_dec/ks_soft_dec_write.sv
+rtl/soft_dec/ks_soft_dec_unload.sv
+rtl/soft_dec/ks_soft_dec.sv
+rtl/stripe/ks_stripe.sv
 rtl/postdec/ks_postdec_cpl.sv
 rtl/postdec/ks_postdec_head.sv
 rtl/postdec/ks_postdec_resp.sv

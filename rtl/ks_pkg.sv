@@ -72,7 +72,7 @@ package ks_pkg;
   localparam int unsigned AxiIdW = 4;
   localparam int unsigned ErrInfoW = 24;
   localparam int unsigned StgReadLatency = 4;
-  localparam int unsigned NumErrSources = 5;
+  localparam int unsigned NumErrSources = 6;
 
   // Register addresses
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;

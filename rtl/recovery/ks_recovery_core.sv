@@ -4,20 +4,27 @@
 
 module ks_recovery_core
   import ks_pkg::*;
+  import ks_recovery_pkg::*;
 #(
     parameter int unsigned NUM_CTX = 264,
     parameter int unsigned HOST_CTX = 256,
+    parameter int unsigned NUM_DIES = 128,
     parameter int unsigned NUM_HARD_DEC = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [ZeroCountW-1:0] erased_thresh_i,
+    input rec_cfg_t rec_cfg_i,
 
     // Event sources
     input  logic job_valid_i,
     output logic job_ready_o,
     input  job_t job_i,
+
+    input  logic        ans_valid_i,
+    output logic        ans_ready_o,
+    input  trk_answer_t ans_i,
 
     input  logic       sevt_valid_i,
     output logic       sevt_ready_o,
@@ -27,9 +34,21 @@ module ks_recovery_core
     output logic         [NUM_HARD_DEC-1:0] hres_ready_o,
     input  hard_result_t [NUM_HARD_DEC-1:0] hres_i,
 
+    input  logic         sres_valid_i,
+    output logic         sres_ready_o,
+    input  soft_result_t sres_i,
+
+    input  logic           stres_valid_i,
+    output logic           stres_ready_o,
+    input  stripe_result_t stres_i,
+
     input  logic     verd_valid_i,
     output logic     verd_ready_o,
     input  verdict_t verd_i,
+
+    input  logic mabort_valid_i,
+    output logic mabort_ready_o,
+    input  ctx_t mabort_ctx_i,
 
     input  logic      expired_valid_i,
     output logic      expired_ready_o,
@@ -54,8 +73,17 @@ module ks_recovery_core
     output logic       disp_push_o,
     output hard_disp_t disp_o,
 
-    output logic    fin_push_o,
-    output finish_t fin_o,
+    output logic       sdisp_push_o,
+    output soft_disp_t sdisp_o,
+
+    output logic       fin_push_o,
+    output fin_entry_t fin_o,
+
+    output logic        lookup_push_o,
+    output trk_lookup_t lookup_o,
+
+    output logic rb_push_o,
+    output job_t rb_o,
 
     output logic       enq_valid_o,
     output flash_req_t enq_req_o,
@@ -65,100 +93,41 @@ module ks_recovery_core
     output logic timer_arm_o,
     output seq_t timer_seq_o,
 
-    output logic [CtxW:0] held_ctx_o,
-    output logic          err_valid_o,
-    output err_t          err_o
+    output logic      [CtxW:0] held_ctx_o,
+    output rec_stat_t          stat_o,
+    output logic               err_valid_o,
+    output err_t               err_o
 );
 
   localparam int unsigned CtxAddrW = $clog2(NUM_CTX);
-  localparam int unsigned NumOther = 3;
+  localparam int unsigned NumResult = NUM_HARD_DEC + 2;
+  localparam int unsigned ResultIdxW = $clog2(NumResult);
+  localparam int unsigned SoftSource = NUM_HARD_DEC;
+  localparam int unsigned StripeSource = NUM_HARD_DEC + 1;
+  localparam int unsigned NumOther = 5;
   localparam int unsigned OtherJob = 0;
   localparam int unsigned OtherStaging = 1;
   localparam int unsigned OtherVerdict = 2;
-  localparam int unsigned DecIdxW = NUM_HARD_DEC > 1 ? $clog2(NUM_HARD_DEC) : 1;
-  localparam int unsigned ProductW = BlockColW + ZW;
-  localparam int unsigned BeatShift = $clog2(BeatW);
+  localparam int unsigned OtherAnswer = 3;
+  localparam int unsigned OtherAbort = 4;
   localparam logic [CtxAddrW-1:0] LastCtx = CtxAddrW'(NUM_CTX - 1);
-
-  typedef enum logic [2:0] {
-    CtxIdle,
-    CtxWaitGrant,
-    CtxWaitIssue,
-    CtxReading,
-    CtxDecoding,
-    CtxWaitVerdict,
-    CtxFinished
-  } ctx_state_e;
-
-  typedef struct packed {
-    ctx_state_e state;
-    logic read_outstanding;
-    logic finish_queued;
-    logic finish_accepted;
-    seq_t seq;
-    slot_t slot;
-    logic [ReadsW-1:0] reads;
-    step_e step;
-    offsets_t offsets;
-    logic [IterW-1:0] iterations;
-    logic [CorrW-1:0] corrected;
-    logic [SyndW-1:0] initial_weight;
-    logic [SyndW-1:0] final_weight;
-    logic [BeatIndexW-1:0] plane_beats;
-    logic [CwBitsW-1:0] cw_bits;
-    job_t job;
-  } ctx_entry_t;
-
-  typedef enum logic [3:0] {
-    EvJob,
-    EvGrant,
-    EvReadDone,
-    EvDrained,
-    EvResult,
-    EvVerdict,
-    EvExpired,
-    EvIssued,
-    EvAccepted
-  } event_e;
-
-  typedef struct packed {
-    event_e kind;
-    ctx_t ctx;
-    seq_t seq;
-    job_t job;
-    slot_t slot;
-    read_status_e status;
-    logic erased;
-    hard_result_t result;
-    logic crc_ok;
-    logic write_ok;
-  } event_t;
-
-  typedef struct packed {
-    logic sreq;
-    logic rel;
-    logic rel_staging;
-    logic disp;
-    logic fin;
-    logic enq;
-    logic timer;
-    logic timer_arm;
-    logic err;
-    logic held_up;
-    logic held_down;
-  } action_t;
 
   // Initialization of the context table
   logic init_q;
   logic [CtxAddrW-1:0] init_ctx_q;
 
   // Arbitration
-  logic [NUM_HARD_DEC-1:0] result_gnt;
-  logic [DecIdxW-1:0] result_idx;
+  logic [NumResult-1:0] result_valid;
+  logic [NumResult-1:0] result_gnt;
+  logic [ResultIdxW-1:0] result_idx;
   logic [NumOther-1:0] other_valid;
   logic [NumOther-1:0] other_gnt;
+  logic admit_valid;
+  logic admit_ready;
+  ctx_t admit_ctx;
   logic take_issued;
   logic take_accepted;
+  logic take_admit;
   logic take_expired;
   logic take_result;
   logic take_other;
@@ -166,6 +135,7 @@ module ks_recovery_core
   logic open_other;
   logic s0_valid;
   event_t s0_event;
+  hard_result_t hres_pick;
 
   // Decision stage
   logic s1_valid_q;
@@ -175,20 +145,17 @@ module ks_recovery_core
   ctx_entry_t next;
   action_t act;
   logic stale;
-  logic finish;
-  status_e finish_status;
-  logic finish_decoded;
-  logic [SyndW-1:0] finish_weight;
-  logic decode_failed;
-  logic [SyndW-1:0] failed_weight;
-  logic [ProductW-1:0] product;
-  logic [CwBitsW-1:0] cw_bits;
-  logic [BeatIndexW-1:0] plane_beats;
+  die_op_e die_op;
+  logic die_room;
   slot_req_t sreq;
   hard_disp_t disp;
-  finish_t fin;
+  soft_disp_t sdisp;
+  fin_entry_t fin;
   flash_req_t enq;
+  trk_lookup_t lookup;
+  job_t rb;
   err_t err;
+  rec_stat_t stat;
 
   // Write stage and the write before it
   logic s2_valid_q;
@@ -197,9 +164,13 @@ module ks_recovery_core
   action_t s2_act_q;
   slot_req_t s2_sreq_q;
   hard_disp_t s2_disp_q;
-  finish_t s2_fin_q;
+  soft_disp_t s2_sdisp_q;
+  fin_entry_t s2_fin_q;
   flash_req_t s2_enq_q;
+  trk_lookup_t s2_lookup_q;
+  job_t s2_rb_q;
   err_t s2_err_q;
+  rec_stat_t s2_stat_q;
   logic r_valid_q;
   ctx_t r_ctx_q;
   ctx_entry_t r_entry_q;
@@ -217,22 +188,26 @@ module ks_recovery_core
   end
 
   // Serve the internal events first. The issue report cannot wait, and the
-  // other two come from small buffers whose sources hold back when full.
-  assign take_issued   = !init_q && issued_valid_i;
+  // others come from buffers whose sources hold back when full.
+  assign take_issued = !init_q && issued_valid_i;
   assign take_accepted = !init_q && !issued_valid_i && accepted_valid_i;
-  assign take_expired  = !init_q && !issued_valid_i && !accepted_valid_i && expired_valid_i;
+  assign take_admit = !init_q && !issued_valid_i && !accepted_valid_i && admit_valid;
+  assign take_expired  = !init_q && !issued_valid_i && !accepted_valid_i && !admit_valid &&
+      expired_valid_i;
 
-  // Serve decoder results before verdicts. A frame's result is in its input
-  // register before the frame's payload leaves the decoder, so this keeps the
-  // two events of one context in arrival order.
-  assign open_result   = !init_q && !issued_valid_i && !accepted_valid_i && !expired_valid_i;
+  // Serve decoder and rebuild results before verdicts. A result is in its
+  // input register before the payload behind it leaves its source, so this
+  // keeps the two events of one context in arrival order.
+  assign open_result = !init_q && !issued_valid_i && !accepted_valid_i && !admit_valid &&
+      !expired_valid_i;
+  assign result_valid = {stres_valid_i, sres_valid_i, hres_valid_i};
 
   ks_rr_arb #(
-      .N(NUM_HARD_DEC)
+      .N(NumResult)
   ) u_result_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (hres_valid_i & {NUM_HARD_DEC{open_result}}),
+      .req_i    (result_valid & {NumResult{open_result}}),
       .advance_i(1'b1),
       .gnt_o    (result_gnt),
       .gnt_idx_o(result_idx),
@@ -240,8 +215,9 @@ module ks_recovery_core
   );
 
   // Share the rest round-robin
-  assign open_other  = open_result && !(|hres_valid_i);
-  assign other_valid = {verd_valid_i, sevt_valid_i, job_valid_i} & {NumOther{open_other}};
+  assign open_other = open_result && !(|result_valid);
+  assign other_valid = {mabort_valid_i, ans_valid_i, verd_valid_i, sevt_valid_i, job_valid_i} &
+      {NumOther{open_other}};
 
   ks_rr_arb #(
       .N(NumOther)
@@ -260,23 +236,42 @@ module ks_recovery_core
   assign job_ready_o = other_gnt[OtherJob];
   assign sevt_ready_o = other_gnt[OtherStaging];
   assign verd_ready_o = other_gnt[OtherVerdict];
-  assign hres_ready_o = result_gnt;
+  assign ans_ready_o = other_gnt[OtherAnswer];
+  assign mabort_ready_o = other_gnt[OtherAbort];
+  assign hres_ready_o = result_gnt[NUM_HARD_DEC-1:0];
+  assign sres_ready_o = result_gnt[SoftSource];
+  assign stres_ready_o = result_gnt[StripeSource];
   assign expired_ready_o = take_expired;
   assign accepted_ready_o = take_accepted;
-  assign s0_valid = take_issued || take_accepted || take_expired || take_result || take_other;
+  assign admit_ready = take_admit;
+  assign s0_valid = take_issued || take_accepted || take_admit || take_expired || take_result ||
+      take_other;
 
   // Gather the chosen event
+  assign hres_pick = hres_i[32'(result_idx)<NUM_HARD_DEC?result_idx : '0];
+
   always_comb begin
+    s0_event = '0;
     s0_event.kind = EvJob;
     s0_event.ctx = job_i.ctx;
     s0_event.seq = sevt_i.seq;
     s0_event.job = job_i;
-    s0_event.slot = sevt_i.slot[0];
+    s0_event.slot = sevt_i.slot;
     s0_event.status = sevt_i.status;
     s0_event.erased = sevt_i.zeros <= erased_thresh_i;
+    s0_event.zeros = sevt_i.zeros;
+    s0_event.hit = ans_i.hit;
+    s0_event.offsets = ans_i.offsets;
     s0_event.crc_ok = verd_i.crc_ok;
     s0_event.write_ok = verd_i.write_ok;
-    s0_event.result = hres_i[result_idx];
+    s0_event.ok = stres_i.ok;
+    s0_event.result = '{
+        converged: hres_pick.converged,
+        iterations: hres_pick.iterations,
+        corrected: hres_pick.corrected,
+        initial_weight: hres_pick.initial_weight,
+        final_weight: hres_pick.final_weight
+    };
 
     if (take_issued) begin
       s0_event.kind = EvIssued;
@@ -284,13 +279,31 @@ module ks_recovery_core
     end else if (take_accepted) begin
       s0_event.kind = EvAccepted;
       s0_event.ctx  = accepted_ctx_i;
+    end else if (take_admit) begin
+      s0_event.kind = EvAdmit;
+      s0_event.ctx  = admit_ctx;
     end else if (take_expired) begin
       s0_event.kind = EvExpired;
       s0_event.ctx  = expired_tag_i.ctx;
       s0_event.seq  = expired_tag_i.seq;
     end else if (take_result) begin
-      s0_event.kind = EvResult;
-      s0_event.ctx  = s0_event.result.ctx;
+      if (result_gnt[StripeSource]) begin
+        s0_event.kind = EvStripe;
+        s0_event.ctx  = stres_i.ctx;
+      end else if (result_gnt[SoftSource]) begin
+        s0_event.kind = EvSoftResult;
+        s0_event.ctx = sres_i.ctx;
+        s0_event.result = '{
+            converged: sres_i.converged,
+            iterations: sres_i.iterations,
+            corrected: sres_i.corrected,
+            initial_weight: '0,
+            final_weight: sres_i.final_weight
+        };
+      end else begin
+        s0_event.kind = EvResult;
+        s0_event.ctx  = hres_pick.ctx;
+      end
     end else if (other_gnt[OtherStaging]) begin
       s0_event.ctx = sevt_i.ctx;
       unique case (sevt_i.kind)
@@ -301,6 +314,12 @@ module ks_recovery_core
     end else if (other_gnt[OtherVerdict]) begin
       s0_event.kind = EvVerdict;
       s0_event.ctx  = verd_i.ctx;
+    end else if (other_gnt[OtherAnswer]) begin
+      s0_event.kind = EvAnswer;
+      s0_event.ctx  = ans_i.ctx;
+    end else if (other_gnt[OtherAbort]) begin
+      s0_event.kind = EvAbort;
+      s0_event.ctx  = mabort_ctx_i;
     end
   end
 
@@ -324,6 +343,7 @@ module ks_recovery_core
       .DEPTH(NUM_CTX)
   ) u_ctx_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (init_q || s2_valid_q),
       .waddr_i(init_q ? init_ctx_q : CtxAddrW'(s2_ctx_q)),
       .wdata_i(init_q ? ctx_entry_t'('0) : s2_entry_q),
@@ -342,228 +362,57 @@ module ks_recovery_core
     end
   end
 
-  // Size the codeword
-  assign product = event_q.job.geom.nb * event_q.job.geom.z;
-  assign cw_bits = CwBitsW'(product);
-  assign plane_beats = BeatIndexW'(cw_bits >> BeatShift) + BeatIndexW'(|cw_bits[BeatShift-1:0]);
+  ks_recovery_die #(
+      .HOST_CTX(HOST_CTX),
+      .NUM_DIES(NUM_DIES)
+  ) u_die (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .per_die_i    (rec_cfg_i.per_die),
+      .query_die_i  (cur.job.die),
+      .room_o       (die_room),
+      .op_i         (s1_valid_q ? die_op : DieNone),
+      .op_die_i     (cur.job.die),
+      .op_ctx_i     (event_q.ctx),
+      .admit_valid_o(admit_valid),
+      .admit_ready_i(admit_ready),
+      .admit_ctx_o  (admit_ctx)
+  );
 
-  // Apply the event to the context
-  always_comb begin
-    next = cur;
-    act = '0;
-    stale = 1'b0;
-    finish = 1'b0;
-    finish_status = StatusOk;
-    finish_decoded = 1'b0;
-    finish_weight = '0;
-    decode_failed = 1'b0;
-    failed_weight = '0;
-
-    unique case (event_q.kind)
-      EvJob: begin
-        stale = cur.state != CtxIdle;
-        next.state = CtxWaitGrant;
-        next.read_outstanding = 1'b0;
-        next.finish_queued = 1'b0;
-        next.finish_accepted = 1'b0;
-        next.seq = cur.seq + 1'b1;
-        next.reads = '0;
-        next.step = StepFirstRead;
-        next.offsets = event_q.job.offsets;
-        next.iterations = '0;
-        next.corrected = '0;
-        next.initial_weight = '0;
-        next.final_weight = '0;
-        next.plane_beats = plane_beats;
-        next.cw_bits = cw_bits;
-        next.job = event_q.job;
-        act.sreq = 1'b1;
-      end
-
-      EvGrant: begin
-        stale = cur.state != CtxWaitGrant || event_q.seq != cur.seq;
-        next.state = CtxWaitIssue;
-        next.slot = event_q.slot;
-        act.enq = 1'b1;
-      end
-
-      EvIssued: begin
-        stale = cur.state != CtxWaitIssue || cur.read_outstanding;
-        next.state = CtxReading;
-        next.read_outstanding = 1'b1;
-        next.reads = cur.reads + 1'b1;
-        act.timer = 1'b1;
-        act.timer_arm = 1'b1;
-      end
-
-      EvReadDone: begin
-        if (cur.state == CtxReading && event_q.seq == cur.seq) begin
-          next.read_outstanding = 1'b0;
-          act.timer = 1'b1;
-          if (event_q.status != ReadOk) begin
-            finish = 1'b1;
-            finish_status = StatusFlashError;
-            act.rel = 1'b1;
-            act.rel_staging = 1'b1;
-          end else if (event_q.erased) begin
-            finish = 1'b1;
-            finish_status = StatusErased;
-            act.rel = 1'b1;
-            act.rel_staging = 1'b1;
-          end else begin
-            next.state = CtxDecoding;
-            act.disp   = 1'b1;
-          end
-        end else begin
-          // A read abandoned at its timeout that ended before staging saw
-          // the release: no drained event follows, so this ends the hold.
-          stale = !(cur.state == CtxFinished && cur.read_outstanding && event_q.seq == cur.seq);
-          next.read_outstanding = 1'b0;
-          act.held_down = 1'b1;
-        end
-      end
-
-      EvDrained: begin
-        stale = !(cur.state == CtxFinished && cur.read_outstanding && event_q.seq == cur.seq);
-        next.read_outstanding = 1'b0;
-        act.held_down = 1'b1;
-      end
-
-      EvExpired: begin
-        // An expiry that meets a read already ended is dropped, because the
-        // sweep may look at a context just before its read-end write lands.
-        if (cur.state == CtxReading && event_q.seq == cur.seq) begin
-          finish = 1'b1;
-          finish_status = StatusFlashError;
-          act.rel = 1'b1;
-          act.rel_staging = 1'b1;
-          act.timer = 1'b1;
-          act.err = 1'b1;
-          act.held_up = 1'b1;
-        end
-      end
-
-      EvResult: begin
-        stale = cur.state != CtxDecoding;
-        next.iterations = event_q.result.iterations;
-        next.corrected = event_q.result.corrected;
-        next.initial_weight = event_q.result.initial_weight;
-        next.final_weight = event_q.result.final_weight;
-        if (event_q.result.converged) begin
-          next.state = CtxWaitVerdict;
-        end else begin
-          decode_failed = 1'b1;
-          failed_weight = event_q.result.final_weight;
-        end
-      end
-
-      EvVerdict: begin
-        stale = cur.state != CtxWaitVerdict;
-        if (!event_q.write_ok) begin
-          finish = 1'b1;
-          finish_status = StatusWriteError;
-          finish_decoded = 1'b1;
-        end else if (!event_q.crc_ok) begin
-          decode_failed = 1'b1;
-        end else begin
-          finish = 1'b1;
-          finish_status = StatusOk;
-          finish_decoded = 1'b1;
-        end
-      end
-
-      EvAccepted: begin
-        stale = cur.state != CtxFinished || cur.finish_accepted;
-        next.finish_accepted = 1'b1;
-      end
-
-      default: begin
-        stale = 1'b1;
-      end
-    endcase
-
-    // Pick the next step after a failed decode. Every escalation step is
-    // still to come, so the job ends uncorrectable.
-    if (decode_failed) begin
-      finish = 1'b1;
-      finish_status = StatusUncorrectable;
-      finish_decoded = 1'b1;
-      finish_weight = failed_weight;
-    end
-
-    // Queue the finish
-    if (finish) begin
-      next.state = CtxFinished;
-      next.finish_queued = 1'b1;
-      act.fin = 1'b1;
-    end
-
-    // Release the context once its finish is accepted and its read has ended
-    if (next.state == CtxFinished && next.finish_accepted && !next.read_outstanding) begin
-      next.state = CtxIdle;
-      next.finish_queued = 1'b0;
-      next.finish_accepted = 1'b0;
-      act.rel = 1'b1;
-      act.rel_staging = 1'b0;
-    end
-
-    // Leave the context untouched on an event it cannot take
-    if (stale) begin
-      next = cur;
-      act  = '0;
-    end
-  end
-
-  // Build the outputs of the event
-  always_comb begin
-    sreq = '{
-        ctx: event_q.ctx,
-        seq: cur.seq + 1'b1,
-        slot_class: 32'(event_q.ctx) < HOST_CTX ? ClassNormal : ClassMember,
-        slots: 2'd1,
-        strobes: StrobeW'(1),
-        plane_beats: plane_beats,
-        cw_bits: cw_bits
-    };
-
-    disp = '{ctx: event_q.ctx, slot: cur.slot, profile: cur.job.profile, gen: cur.job.gen};
-
-    enq = '{
-        read_tag: '{ctx: event_q.ctx, seq: cur.seq},
-        die: cur.job.die,
-        row: cur.job.row,
-        cw_index: cur.job.cw_index,
-        page_type: cur.job.page_type,
-        offsets: cur.offsets,
-        strobes: StrobeW'(1),
-        spacing: '0,
-        plane_beats: cur.plane_beats
-    };
-
-    fin = '{
-        ctx: event_q.ctx,
-        status: finish_status,
-        step: cur.step,
-        reads: cur.reads,
-        iterations: finish_decoded ? next.iterations : '0,
-        corrected: finish_decoded ? next.corrected : '0,
-        offsets: cur.offsets,
-        syndrome_weight: finish_weight
-    };
-
-    err = '{code: ErrReadTimeout, info: ErrInfoW'({event_q.ctx, cur.seq})};
-  end
+  ks_recovery_step #(
+      .HOST_CTX(HOST_CTX)
+  ) u_step (
+      .cfg_i     (rec_cfg_i),
+      .event_i   (event_q),
+      .cur_i     (cur),
+      .die_room_i(die_room),
+      .next_o    (next),
+      .act_o     (act),
+      .stale_o   (stale),
+      .die_op_o  (die_op),
+      .sreq_o    (sreq),
+      .disp_o    (disp),
+      .sdisp_o   (sdisp),
+      .fin_o     (fin),
+      .enq_o     (enq),
+      .lookup_o  (lookup),
+      .rb_o      (rb),
+      .err_o     (err),
+      .stat_o    (stat)
+  );
 
   // Register the write-back and the queue writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_act_q <= '0;
+      s2_stat_q <= '0;
       r_valid_q <= 1'b0;
       held_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       s2_act_q <= s1_valid_q ? act : '0;
+      s2_stat_q <= s1_valid_q ? stat : '0;
       r_valid_q <= s2_valid_q;
       held_q <= held_q + (CtxW + 1)'(s2_act_q.held_up) - (CtxW + 1)'(s2_act_q.held_down);
     end
@@ -571,13 +420,16 @@ module ks_recovery_core
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      s2_ctx_q   <= event_q.ctx;
-      s2_entry_q <= next;
-      s2_sreq_q  <= sreq;
-      s2_disp_q  <= disp;
-      s2_fin_q   <= fin;
-      s2_enq_q   <= enq;
-      s2_err_q   <= err;
+      s2_ctx_q    <= event_q.ctx;
+      s2_entry_q  <= next;
+      s2_sreq_q   <= sreq;
+      s2_disp_q   <= disp;
+      s2_sdisp_q  <= sdisp;
+      s2_fin_q    <= fin;
+      s2_enq_q    <= enq;
+      s2_lookup_q <= lookup;
+      s2_rb_q     <= rb;
+      s2_err_q    <= err;
     end
     r_ctx_q   <= s2_ctx_q;
     r_entry_q <= s2_entry_q;
@@ -590,8 +442,14 @@ module ks_recovery_core
   assign rel_ctx_o = s2_ctx_q;
   assign disp_push_o = s2_act_q.disp;
   assign disp_o = s2_disp_q;
+  assign sdisp_push_o = s2_act_q.sdisp;
+  assign sdisp_o = s2_sdisp_q;
   assign fin_push_o = s2_act_q.fin;
   assign fin_o = s2_fin_q;
+  assign lookup_push_o = s2_act_q.lookup;
+  assign lookup_o = s2_lookup_q;
+  assign rb_push_o = s2_act_q.rb;
+  assign rb_o = s2_rb_q;
   assign enq_valid_o = s2_act_q.enq;
   assign enq_req_o = s2_enq_q;
   assign timer_write_o = s2_act_q.timer;
@@ -599,17 +457,20 @@ module ks_recovery_core
   assign timer_arm_o = s2_act_q.timer_arm;
   assign timer_seq_o = s2_entry_q.seq;
   assign held_ctx_o = held_q;
+  assign stat_o = s2_stat_q;
   assign err_valid_o = s2_act_q.err;
   assign err_o = s2_err_q;
 
-  `KS_ASSERT_INIT(g_ctx_check, NUM_CTX >= 2 && NUM_CTX <= MaxCtx && HOST_CTX <= NUM_CTX)
+  `KS_ASSERT_INIT(g_ctx_check, NUM_CTX >= 2 && NUM_CTX <= MaxCtx && HOST_CTX < NUM_CTX)
   `KS_ASSERT_INIT(g_dec_check, NUM_HARD_DEC >= 1)
 
   // Check the sources
   `KS_ASSERT(issued_taken_a, issued_valid_i |-> take_issued)
   `KS_ASSERT(sevt_kind_a, sevt_valid_i |-> sevt_i.kind inside {StgGrant, StgReadDone, StgDrained})
   `KS_ASSERT(event_ctx_range_a, s0_valid |-> 32'(s0_event.ctx) < NUM_CTX)
-  `KS_ASSERT(job_geometry_a, s1_valid_q && event_q.kind == EvJob |-> product < (1 << CwBitsW))
+  `KS_ASSERT(stripe_host_a, stres_valid_i |-> 32'(stres_i.ctx) < HOST_CTX)
+  `KS_ASSERT(abort_member_a,
+             mabort_valid_i |-> 32'(mabort_ctx_i) >= HOST_CTX && 32'(mabort_ctx_i) < NUM_CTX)
 
   // Check each event against the context state
   `KS_ASSERT(event_expected_a, s1_valid_q |-> !stale)
@@ -621,6 +482,21 @@ module ks_recovery_core
   `KS_ASSERT(held_bound_a, 32'(held_q) <= NUM_CTX)
   `KS_ASSERT(held_down_a, s2_act_q.held_down |-> held_q != '0)
 
+  // Check the read budget and the recovery places
+  `KS_ASSERT(budget_a,
+             s1_valid_q && act.sreq |-> next.reads < next.budget || next.step == StepFirstRead)
+  `KS_ASSERT(
+      budget_issue_a,
+      s1_valid_q && event_q.kind == EvIssued && !stale |-> next.reads <= cur.budget || cur.budget == '0)
+  `KS_ASSERT(member_uncounted_a,
+             s1_valid_q && 32'(event_q.ctx) >= HOST_CTX |-> !next.counted && die_op == DieNone)
+  `KS_ASSERT(job_die_range_a, s1_valid_q && cur.state != CtxIdle |-> 32'(cur.job.die) < NUM_DIES)
+  `KS_ASSERT(counted_leave_a, s1_valid_q && die_op == DieLeave |-> cur.counted)
+  `KS_ASSERT(stripe_uncounted_a, s1_valid_q && act.rb |-> !next.counted)
+  `KS_ASSERT(finish_uncounted_a, s1_valid_q && act.fin |-> !next.counted)
+  `KS_ASSERT(one_output_kind_a, s1_valid_q |-> $onehot0({act.fin, act.rb, act.sreq, act.lookup,
+                                                         act.disp, act.sdisp, act.enq}))
+
   `KS_ASSERT_KNOWN(s1_valid_known_a, s1_valid_q)
   `KS_ASSERT_KNOWN(act_known_a, s2_act_q)
   `KS_ASSERT_KNOWN(ev_known_a, s1_valid_q ? event_q.kind : EvJob)
@@ -630,5 +506,11 @@ module ks_recovery_core
   `KS_COVER(timeout_c, s1_valid_q && event_q.kind == EvExpired && act.fin)
   `KS_COVER(late_done_c, s1_valid_q && event_q.kind == EvReadDone && act.held_down)
   `KS_COVER(drained_c, s1_valid_q && event_q.kind == EvDrained && act.rel)
+  `KS_COVER(history_read_c, s1_valid_q && act.sreq && next.step == StepHistory)
+  `KS_COVER(retry_read_c, s1_valid_q && act.sreq && next.step == StepRetry)
+  `KS_COVER(valley_walk_c, s1_valid_q && act.sreq && next.valley == ValleyWalk)
+  `KS_COVER(soft_read_c, s1_valid_q && act.sreq && next.soft_read)
+  `KS_COVER(place_wait_c, s1_valid_q && die_op == DieWait)
+  `KS_COVER(to_stripe_c, s1_valid_q && act.rb)
 
 endmodule

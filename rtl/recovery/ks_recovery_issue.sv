@@ -193,6 +193,7 @@ module ks_recovery_issue
       .DEPTH(NUM_DIES)
   ) u_head_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (p2_head_we_q),
       .waddr_i(p2_die_q),
       .wdata_i(head_wdata),
@@ -206,6 +207,7 @@ module ks_recovery_issue
       .DEPTH(NUM_DIES)
   ) u_tail_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (p2_tail_we_q),
       .waddr_i(p2_die_q),
       .wdata_i(p2_ctx_q),
@@ -265,6 +267,7 @@ module ks_recovery_issue
       .DEPTH(NUM_CTX)
   ) u_next_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (p2_next_we_q),
       .waddr_i(CtxAddrW'(p2_next_addr_q)),
       .wdata_i(p2_ctx_q),
@@ -320,6 +323,7 @@ module ks_recovery_issue
       .DEPTH(NUM_CTX)
   ) u_body_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (enq_valid_i),
       .waddr_i(CtxAddrW'(enq_req_i.read_tag.ctx)),
       .wdata_i(enq_req_i[BodyW-1:0]),

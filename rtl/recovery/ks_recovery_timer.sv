@@ -86,6 +86,7 @@ module ks_recovery_timer
       .DEPTH(NUM_CTX)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),

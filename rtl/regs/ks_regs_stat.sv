@@ -33,6 +33,11 @@ module ks_regs_stat
   localparam int unsigned IncW = CorrW;
   localparam int unsigned IndexW = $clog2(NumCounters);
 
+  // Address of a counter after the step counters
+  function automatic logic [ApbAddrW-1:0] counter_addr(int unsigned index);
+    return AddrStatReads + ApbAddrW'(4 * (index - ReadsIdx));
+  endfunction
+
   // Register the events, because they come from handshakes across the top
   stat_evt_t stat_q;
 
@@ -123,7 +128,13 @@ module ks_regs_stat
                                   stat_i.soft_dec, stat_i.rebuild, stat_i.tracker_hit,
                                   stat_i.tracker_miss, stat_i.read_timeout})
   `KS_ASSERT_KNOWN(clear_known_a, clear_i)
-  `KS_ASSERT_INIT(g_map_check,
-                  AddrStatTimeouts - AddrStatReads == ApbAddrW'(4 * (TimeoutsIdx - ReadsIdx)))
+  `KS_ASSERT_INIT(
+      g_map_check, AddrStatSoftReads == counter_addr(SoftReadsIdx
+      ) && AddrStatHardIter == counter_addr(HardIterIdx) && AddrStatHardCorr == counter_addr(
+      HardCorrIdx) && AddrStatSoftIter == counter_addr(SoftIterIdx
+      ) && AddrStatSoftCorr == counter_addr(SoftCorrIdx) && AddrStatRebuilds == counter_addr(
+      RebuildsIdx) && AddrStatTrackerHits == counter_addr(HitsIdx
+      ) && AddrStatTrackerMisses == counter_addr(MissesIdx) && AddrStatTimeouts == counter_addr(
+      TimeoutsIdx))
 
 endmodule
