@@ -159,6 +159,7 @@ module tb_hard_dec #(
   int unsigned p_res;
   int unsigned p_pay;
   int unsigned map_delay_max;
+  int unsigned rd_delay_max;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -299,17 +300,22 @@ module tb_hard_dec #(
     end
   end
 
-  // Staging read port, data exactly StgReadLatency cycles after the request
-  logic [StgReadLatency-1:0] stage_valid;
-  beat_t stage_data[StgReadLatency];
+  // Staging read port: data in request order, StgReadLatency or more cycles
+  // after the request, at most one row a cycle
+  typedef struct {
+    longint unsigned due;
+    beat_t data;
+  } tb_row_t;
 
-  assign rd_data_valid = stage_valid[StgReadLatency-1];
-  assign rd_data = stage_data[StgReadLatency-1];
+  tb_row_t rows_due[$];
+  longint unsigned last_due;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_req_ready <= 1'b0;
-      stage_valid  <= '0;
+      rd_req_ready  <= 1'b0;
+      rd_data_valid <= 1'b0;
+      rows_due.delete();
+      last_due = 0;
     end else begin
       automatic logic accept = rd_req_valid && rd_req_ready;
       automatic
@@ -320,6 +326,11 @@ module tb_hard_dec #(
       if (accept) begin
         automatic int unsigned s = int'(rd_req.slot);
         automatic int unsigned b = int'(rd_req.beat);
+        // Draw no number at a fixed latency, which keeps the frames of the throughput test
+        automatic int unsigned extra = rd_delay_max == 0 ? 0 : $urandom_range(rd_delay_max);
+        automatic longint unsigned due = cycle + StgReadLatency + extra;
+        if (rd_req.plane != '0)
+          tb_fail($sformatf("hard read of slot %0d names plane %0d", s, rd_req.plane));
         if (s >= PoolSlots || slot_state[s] != SlotDecoder) begin
           tb_fail($sformatf("read of slot %0d row %0d that the decoder does not own", s, b));
         end else if (b >= slot_data[s].size()) begin
@@ -333,14 +344,17 @@ module tb_hard_dec #(
           slot_row_read[s][b] = 1;
           if (trace) $display("[%0d] read slot %0d row %0d", cycle, s, b);
         end
+        if (due <= last_due) due = last_due + 1;
+        last_due = due;
+        rows_due.push_back('{due: due, data: data});
       end
-      for (int i = StgReadLatency - 1; i > 0; i--) begin
-        stage_valid[i] <= stage_valid[i-1];
-        stage_data[i]  <= stage_data[i-1];
+      if (rows_due.size() > 0 && rows_due[0].due <= cycle + 1) begin
+        rd_data_valid <= 1'b1;
+        rd_data <= rows_due.pop_front().data;
+      end else begin
+        rd_data_valid <= 1'b0;
       end
-      stage_valid[0] <= accept;
-      stage_data[0]  <= data;
-      rd_req_ready   <= chance(p_rd);
+      rd_req_ready <= chance(p_rd);
     end
   end
 
@@ -482,7 +496,7 @@ module tb_hard_dec #(
 
   // Readies and valids of the decoder stay low in reset
   always @(posedge clk) begin
-    if (!rst_n && cycle > 2) begin
+    if (!rst_n) begin
       if (disp_ready || map_ready) tb_fail("ready output high in reset");
       if (map_req_valid || rd_req_valid || free_valid || res_valid || pay_valid)
         tb_fail("valid output high in reset");
@@ -538,6 +552,7 @@ module tb_hard_dec #(
     p_res = percent;
     p_pay = percent;
     map_delay_max = (percent == 100) ? 0 : 6;
+    rd_delay_max = (percent == 100) ? 0 : 8;
   endfunction
 
   function automatic bit profile_busy(int unsigned num);
@@ -550,11 +565,11 @@ module tb_hard_dec #(
     while (profile_busy(num)) @(negedge clk);
     table_prof[num] = profiles[name];
     table_name[num] = name;
-    table_gen[num]  = gen;
+    table_gen[num] = gen;
 
     // Pulse the invalidate that the profile unit sends on an accepted open
     inval_profile = profile_t'(num);
-    inval_valid   = 1'b1;
+    inval_valid = 1'b1;
     @(negedge clk);
     inval_valid = 1'b0;
   endtask
@@ -930,6 +945,7 @@ module tb_hard_dec #(
         p_res = 5 + $urandom_range(95);
         p_pay = 5 + $urandom_range(95);
         map_delay_max = $urandom_range(60);
+        rd_delay_max = $urandom_range(24);
       end
       for (int unsigned n = 0; n < 12; n++) begin
         int unsigned num = $urandom_range(NumProfiles - 1);

@@ -16,9 +16,10 @@ module ks_cshift_test #(
   localparam int unsigned ShiftWidth = $clog2(LANES);
 
   logic clk;
-  logic [ZWidth-1:0] z = '0;
-  logic [ShiftWidth-1:0] shift = '0;
-  logic [LANES-1:0] data = '0;
+  logic rst_n;
+  logic [ZWidth-1:0] z;
+  logic [ShiftWidth-1:0] shift;
+  logic [LANES-1:0] data;
   logic [LANES-1:0] result;
 
   logic [LANES-1:0] history[$];
@@ -37,6 +38,7 @@ module ks_cshift_test #(
       .GRAIN(GRAIN)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (rst_n),
       .z_i    (z),
       .shift_i(shift),
       .data_i (data),
@@ -85,10 +87,24 @@ module ks_cshift_test #(
   endtask
 
   initial begin
+    // Start reset on an edge, while the inputs keep their random initial values
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     done_o = 1'b0;
     void'($urandom(SEED));
     direction = LEFT ? "left" : "right";
     name = $sformatf("cshift %0d lanes %s pipe %0d grain %0d", LANES, direction, PIPE, GRAIN);
+
+    // Drive z and shifts outside the rules in reset, where the checks must stay quiet
+    repeat (4) begin
+      @(negedge clk);
+      z = ZWidth'($urandom);
+      shift = ShiftWidth'($urandom);
+      data = random_lanes();
+    end
+    @(negedge clk);
+    z = '0;
+    rst_n = 1'b1;
 
     // Every z and every shift
     errors = 0;

@@ -15,12 +15,13 @@ module ks_ram_check #(
   localparam int unsigned AddrWidth = $clog2(DEPTH);
 
   logic clk;
-  logic req = 1'b0;
-  logic we = 1'b0;
-  logic re = 1'b0;
-  logic [AddrWidth-1:0] addr = '0;
-  logic [AddrWidth-1:0] raddr = '0;
-  logic [WIDTH-1:0] wdata = '0;
+  logic rst_n;
+  logic req;
+  logic we;
+  logic re;
+  logic [AddrWidth-1:0] addr;
+  logic [AddrWidth-1:0] raddr;
+  logic [WIDTH-1:0] wdata;
   logic [WIDTH-1:0] rdata;
 
   logic [WIDTH-1:0] model[int unsigned];
@@ -43,6 +44,7 @@ module ks_ram_check #(
         .DEPTH(DEPTH)
     ) u_dut (
         .clk_i  (clk),
+        .rst_ni (rst_n),
         .req_i  (req),
         .we_i   (we),
         .addr_i (addr),
@@ -55,6 +57,7 @@ module ks_ram_check #(
         .DEPTH(DEPTH)
     ) u_dut (
         .clk_i  (clk),
+        .rst_ni (rst_n),
         .we_i   (we),
         .waddr_i(addr),
         .wdata_i(wdata),
@@ -130,6 +133,9 @@ module ks_ram_check #(
   endtask
 
   initial begin
+    // Start reset on an edge, while the inputs keep their random initial values
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     done_o = 1'b0;
     state = SEED * 32'h9E3779B9 + 1;
     kind = TWO_PORT ? "ram_1r1w" : "ram_sp";
@@ -139,6 +145,23 @@ module ks_ram_check #(
     last_read = '0;
     errors = 0;
     reads = 0;
+
+    // Drive random enables and addresses, out of range included, in reset.
+    // The range checks must stay quiet, and the fill below overwrites any word hit.
+    repeat (4) begin
+      @(negedge clk);
+      req = 1'(random_number());
+      we = 1'(random_number());
+      re = 1'(random_number());
+      addr = AddrWidth'(random_number());
+      raddr = AddrWidth'(random_number());
+      wdata = random_word();
+    end
+    @(negedge clk);
+    req = 1'b0;
+    we = 1'b0;
+    re = 1'b0;
+    rst_n = 1'b1;
 
     // Fill every word, then read it back
     for (int unsigned a = 0; a < DEPTH; a++) begin

@@ -341,6 +341,7 @@ module ks_hard_dec_load
         .PIPE (1)
     ) u_shift (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .z_i    (z_q),
         .shift_i(shift_by[k]),
         .data_i (shift_in[k]),

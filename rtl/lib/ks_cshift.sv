@@ -19,6 +19,8 @@ module ks_cshift #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  clk_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Used by the checks only. An instance that leaves it open is also checked in reset.
+    input  logic                  rst_ni = 1'b1,
     input  logic [    ZWidth-1:0] z_i,
     input  logic [ShiftWidth-1:0] shift_i,
     input  logic [     LANES-1:0] data_i,
@@ -161,8 +163,8 @@ module ks_cshift #(
   `KS_ASSERT_INIT(g_pipe_check, PIPE <= 2)
 
   // Check z and the shift whenever z is not idle
-  `KS_ASSERT_CLK(z_grain_a, (z_i & ZWidth'(GRAIN - 1)) == '0, clk_i, 1'b1)
-  `KS_ASSERT_CLK(z_range_a, z_i <= ZWidth'(LANES), clk_i, 1'b1)
-  `KS_ASSERT_CLK(shift_range_a, z_i != '0 |-> 32'(shift_i) < 32'(z_i), clk_i, 1'b1)
+  `KS_ASSERT(z_grain_a, (z_i & ZWidth'(GRAIN - 1)) == '0)
+  `KS_ASSERT(z_range_a, z_i <= ZWidth'(LANES))
+  `KS_ASSERT(shift_range_a, z_i != '0 |-> 32'(shift_i) < 32'(z_i))
 
 endmodule

@@ -156,6 +156,7 @@ module ks_fifo #(
         .DEPTH(RamDepth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .we_i   (ram_write),
         .waddr_i(write_ptr_q),
         .wdata_i(in_data_i),

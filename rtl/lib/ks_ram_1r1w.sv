@@ -8,6 +8,8 @@ module ks_ram_1r1w #(
     localparam int unsigned AddrWidth = $clog2(DEPTH)
 ) (
     input  logic                 clk_i,
+    // Used by the checks only. An instance that leaves it open is also checked in reset.
+    input  logic                 rst_ni = 1'b1,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] waddr_i,
     input  logic [    WIDTH-1:0] wdata_i,
@@ -171,7 +173,7 @@ module ks_ram_1r1w #(
   // Check parameters and addresses
   `KS_ASSERT_INIT(g_width_check, WIDTH >= 1)
   `KS_ASSERT_INIT(g_depth_check, DEPTH >= 2)
-  `KS_ASSERT_CLK(waddr_in_range_a, we_i |-> 32'(waddr_i) < DEPTH, clk_i, 1'b1)
-  `KS_ASSERT_CLK(raddr_in_range_a, re_i |-> 32'(raddr_i) < DEPTH, clk_i, 1'b1)
+  `KS_ASSERT(waddr_in_range_a, we_i |-> 32'(waddr_i) < DEPTH)
+  `KS_ASSERT(raddr_in_range_a, re_i |-> 32'(raddr_i) < DEPTH)
 
 endmodule

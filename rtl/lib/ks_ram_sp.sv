@@ -8,6 +8,8 @@ module ks_ram_sp #(
     localparam int unsigned AddrWidth = $clog2(DEPTH)
 ) (
     input  logic                 clk_i,
+    // Used by the checks only. An instance that leaves it open is also checked in reset.
+    input  logic                 rst_ni = 1'b1,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -214,6 +216,6 @@ module ks_ram_sp #(
   // Check parameters and addresses
   `KS_ASSERT_INIT(g_width_check, WIDTH >= 1)
   `KS_ASSERT_INIT(g_depth_check, DEPTH >= 2)
-  `KS_ASSERT_CLK(addr_in_range_a, req_i |-> 32'(addr_i) < DEPTH, clk_i, 1'b1)
+  `KS_ASSERT(addr_in_range_a, req_i |-> 32'(addr_i) < DEPTH)
 
 endmodule

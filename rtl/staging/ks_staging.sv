@@ -7,7 +7,7 @@ module ks_staging
 #(
     parameter int unsigned NUM_SLOTS = 272,
     parameter int unsigned NUM_CTX = 264,
-    parameter int unsigned NUM_READERS = 3
+    parameter int unsigned NUM_READERS = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,7 +52,8 @@ module ks_staging
 );
 
   localparam int unsigned NumClasses = 3;
-  localparam int unsigned PlaneW = 2;
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks));
 
   // Context state
   ctx_t beat_ctx;
@@ -85,15 +86,14 @@ module ks_staging
   logic [BeatIndexW-1:0] rt_plane_beats;
   logic [CwBitsW-1:0] rt_cw_bits;
 
-  // Bank writes and slot planes
-  logic wr_valid;
-  slot_t wr_slot;
-  logic [BeatIndexW-1:0] wr_row;
-  logic [PlaneW-1:0] wr_plane;
-  beat_t wr_data;
-  logic plane_we;
-  slot_t plane_slot;
-  logic [PlaneW-1:0] plane;
+  // Bank accesses of the flash input
+  logic [NumBanks-1:0] fl_busy;
+  logic [NumBanks-1:0] fl_req;
+  logic [NumBanks-1:0] fl_we;
+  logic [NumBanks-1:0][BankAddrW-1:0] fl_addr;
+  logic [NumBanks-1:0][1:0] fl_plane;
+  beat_t [MaxReadSlots-1:0] fl_wdata;
+  beat_t [NumBanks-1:0] fl_rdata;
 
   // Events
   logic grant_valid;
@@ -175,9 +175,6 @@ module ks_staging
       .rt_strobes_o      (rt_strobes),
       .rt_plane_beats_o  (rt_plane_beats),
       .rt_cw_bits_o      (rt_cw_bits),
-      .plane_we_o        (plane_we),
-      .plane_slot_o      (plane_slot),
-      .plane_o           (plane),
       .grant_valid_o     (grant_valid),
       .grant_ready_i     (grant_ready),
       .grant_o           (grant_event),
@@ -185,7 +182,8 @@ module ks_staging
   );
 
   ks_staging_input #(
-      .NUM_CTX(NUM_CTX)
+      .NUM_SLOTS(NUM_SLOTS),
+      .NUM_CTX  (NUM_CTX)
   ) u_input (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -208,11 +206,13 @@ module ks_staging
       .ctx_fresh_i     (beat_fresh),
       .ctx_touch_o     (beat_touch),
       .ctx_end_o       (beat_end),
-      .wr_valid_o      (wr_valid),
-      .wr_slot_o       (wr_slot),
-      .wr_row_o        (wr_row),
-      .wr_plane_o      (wr_plane),
-      .wr_data_o       (wr_data),
+      .bank_busy_o     (fl_busy),
+      .bank_req_o      (fl_req),
+      .bank_we_o       (fl_we),
+      .bank_addr_o     (fl_addr),
+      .bank_plane_o    (fl_plane),
+      .bank_wdata_o    (fl_wdata),
+      .bank_rdata_i    (fl_rdata),
       .done_valid_o    (done_valid),
       .done_ready_i    (done_ready),
       .done_o          (done_event),
@@ -226,14 +226,13 @@ module ks_staging
   ) u_banks (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wr_valid_i     (wr_valid),
-      .wr_slot_i      (wr_slot),
-      .wr_row_i       (wr_row),
-      .wr_plane_i     (wr_plane),
-      .wr_data_i      (wr_data),
-      .plane_we_i     (plane_we),
-      .plane_slot_i   (plane_slot),
-      .plane_i        (plane),
+      .fl_busy_i      (fl_busy),
+      .fl_req_i       (fl_req),
+      .fl_we_i        (fl_we),
+      .fl_addr_i      (fl_addr),
+      .fl_plane_i     (fl_plane),
+      .fl_wdata_i     (fl_wdata),
+      .fl_rdata_o     (fl_rdata),
       .rd_req_valid_i (rd_req_valid_i),
       .rd_req_ready_o (rd_req_ready_o),
       .rd_req_i       (rd_req_i),

@@ -6,23 +6,22 @@ module ks_staging_banks
   import ks_pkg::*;
 #(
     parameter int unsigned NUM_SLOTS = 272,
-    parameter int unsigned NUM_READERS = 3,
-    localparam int unsigned PlaneW = 2
+    parameter int unsigned NUM_READERS = 4,
+    localparam int unsigned NumBanks = 8,
+    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks))
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Flash data write, issued to its bank in the next cycle
-    input logic                   wr_valid_i,
-    input slot_t                  wr_slot_i,
-    input logic  [BeatIndexW-1:0] wr_row_i,
-    input logic  [    PlaneW-1:0] wr_plane_i,
-    input beat_t                  wr_data_i,
-
-    // Bit-plane held by each slot
-    input logic               plane_we_i,
-    input slot_t              plane_slot_i,
-    input logic  [PlaneW-1:0] plane_i,
+    // Flash accesses of the soft-bit assembler, one per bank, on banks it
+    // has claimed for the cycle
+    input  logic  [    NumBanks-1:0]                fl_busy_i,
+    input  logic  [    NumBanks-1:0]                fl_req_i,
+    input  logic  [    NumBanks-1:0]                fl_we_i,
+    input  logic  [    NumBanks-1:0][BankAddrW-1:0] fl_addr_i,
+    input  logic  [    NumBanks-1:0][          1:0] fl_plane_i,
+    input  beat_t [MaxReadSlots-1:0]                fl_wdata_i,
+    output beat_t [    NumBanks-1:0]                fl_rdata_o,
 
     // Decoder read ports
     input  logic      [NUM_READERS-1:0] rd_req_valid_i,
@@ -32,24 +31,22 @@ module ks_staging_banks
     output beat_t     [NUM_READERS-1:0] rd_data_o
 );
 
-  localparam int unsigned NumBanks = 8;
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowsPerBank = MaxCols / NumBanks;
   localparam int unsigned BankDepth = NUM_SLOTS * RowsPerBank;
-  localparam int unsigned BankAddrW = $clog2(BankDepth);
   localparam int unsigned ReaderIdxW = NUM_READERS > 1 ? $clog2(NUM_READERS) : 1;
-  localparam int unsigned SlotIdxW = $clog2(NUM_SLOTS);
+  localparam int unsigned RequestDepth = 4;
 
-  // The RAM read takes two cycles after the handshake and the capture one
-  // more, so the output delay line makes up the rest of the fixed latency.
-  localparam int unsigned CaptureLatency = 3;
-  localparam int unsigned OutStages = StgReadLatency - CaptureLatency;
+  // A request waits a cycle in its buffer, the RAM read takes two and the
+  // capture one more, so the delay line makes up any rest of the latency.
+  localparam int unsigned MinLatency = 4;
+  localparam int unsigned OutStages = StgReadLatency - MinLatency;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [BankAddrW-1:0] bank_addr_t;
 
   // Bank and address of a row: bank (row + plane) mod 8, word slot x 19 + row / 8
-  function automatic bank_t row_bank(bank_t row_low, logic [PlaneW-1:0] plane);
+  function automatic bank_t row_bank(bank_t row_low, logic [1:0] plane);
     return row_low + bank_t'(plane);
   endfunction
 
@@ -57,25 +54,24 @@ module ks_staging_banks
     return bank_addr_t'(slot) * bank_addr_t'(RowsPerBank) + bank_addr_t'(row_high);
   endfunction
 
-  logic active_q;
-  logic [PlaneW-1:0] slot_plane_q[NUM_SLOTS];
-
-  bank_t wr_bank;
-  bank_addr_t wr_addr;
+  logic [NUM_READERS-1:0] head_valid;
+  logic [NUM_READERS-1:0] head_pop;
+  stg_read_t [NUM_READERS-1:0] head;
   bank_t rd_bank[NUM_READERS];
   bank_addr_t rd_addr[NUM_READERS];
   logic [NUM_READERS-1:0] bank_req[NumBanks];
   logic [NUM_READERS-1:0] bank_gnt[NumBanks];
   logic [ReaderIdxW-1:0] bank_gnt_idx[NumBanks];
   logic [NumBanks-1:0] bank_read;
-  logic [NumBanks-1:0] bank_write;
   logic [NUM_READERS-1:0] rd_fire;
 
   logic [NumBanks-1:0] ram_req_q;
   logic [NumBanks-1:0] ram_we_q;
   bank_addr_t ram_addr_q[NumBanks];
-  beat_t ram_wdata_q;
-  beat_t ram_rdata[NumBanks];
+  logic [1:0] ram_plane_q[NumBanks];
+  beat_t [MaxReadSlots-1:0] ram_wdata_q;
+  beat_t ram_wdata[NumBanks];
+  beat_t [NumBanks-1:0] ram_rdata;
 
   logic [NUM_READERS-1:0] issue_valid_q;
   bank_t issue_bank_q[NUM_READERS];
@@ -84,45 +80,35 @@ module ks_staging_banks
   logic [NUM_READERS-1:0] capture_valid_q;
   beat_t capture_data_q[NUM_READERS];
 
-  // Hold the ports closed until the first cycle after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
+  // Buffer each reader's requests, so that its ready comes from a flop
+  for (genvar i = 0; i < NUM_READERS; i++) begin : g_request
+    ks_fifo #(
+        .WIDTH  ($bits(stg_read_t)),
+        .DEPTH  (RequestDepth),
+        .USE_RAM(1'b0)
+    ) u_request (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (rd_req_valid_i[i]),
+        .in_ready_o (rd_req_ready_o[i]),
+        .in_data_i  (rd_req_i[i]),
+        .out_valid_o(head_valid[i]),
+        .out_ready_i(head_pop[i]),
+        .out_data_o (head[i]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // The registered ready already stops a full buffer
+        .count_o    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign rd_bank[i] = row_bank(head[i].beat[BankW-1:0], head[i].plane);
+    assign rd_addr[i] = row_addr(head[i].slot, head[i].beat[BeatIndexW-1:BankW]);
   end
 
-  // Record the bit-plane of each granted slot
-  always_ff @(posedge clk_i) begin
-    if (plane_we_i && 32'(plane_slot_i) < NUM_SLOTS) begin
-      slot_plane_q[SlotIdxW'(plane_slot_i)] <= plane_i;
-    end
-  end
-
-  // Place the flash write
-  assign wr_bank = row_bank(wr_row_i[BankW-1:0], wr_plane_i);
-  assign wr_addr = row_addr(wr_slot_i, wr_row_i[BeatIndexW-1:BankW]);
-
-  for (genvar b = 0; b < NumBanks; b++) begin : g_write
-    assign bank_write[b] = wr_valid_i && wr_bank == bank_t'(b);
-  end
-
-  // Place each decoder read
-  for (genvar i = 0; i < NUM_READERS; i++) begin : g_place
-    logic in_range;
-    logic [PlaneW-1:0] plane;
-    assign in_range = 32'(rd_req_i[i].slot) < NUM_SLOTS;
-    assign plane = in_range ? slot_plane_q[SlotIdxW'(rd_req_i[i].slot)] : '0;
-    assign rd_bank[i] = row_bank(rd_req_i[i].beat[BankW-1:0], plane);
-    assign rd_addr[i] = row_addr(rd_req_i[i].slot, rd_req_i[i].beat[BeatIndexW-1:BankW]);
-  end
-
-  // Arbitrate each bank among the readers, after the flash write
+  // Arbitrate each bank among the readers, after the flash access
   for (genvar b = 0; b < NumBanks; b++) begin : g_arb
     for (genvar i = 0; i < NUM_READERS; i++) begin : g_req
-      assign bank_req[b][i] = active_q && rd_req_valid_i[i] && rd_bank[i] == bank_t'(b) &&
-          !bank_write[b];
+      assign bank_req[b][i] = head_valid[i] && rd_bank[i] == bank_t'(b) && !fl_busy_i[b];
     end
 
     ks_rr_arb #(
@@ -138,7 +124,6 @@ module ks_staging_banks
     );
   end
 
-  // Accept a read exactly when its bank is granted
   always_comb begin
     rd_fire = '0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
@@ -146,24 +131,36 @@ module ks_staging_banks
     end
   end
 
-  assign rd_req_ready_o = rd_fire;
+  assign head_pop = rd_fire;
 
   // Register the bank ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_req_q <= '0;
     end else begin
-      ram_req_q <= bank_write | bank_read;
+      ram_req_q <= fl_req_i | bank_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      ram_we_q[b]   <= bank_write[b];
-      ram_addr_q[b] <= bank_write[b] ? wr_addr : rd_addr[bank_gnt_idx[b]];
+      ram_we_q[b]    <= fl_req_i[b] && fl_we_i[b];
+      ram_addr_q[b]  <= fl_req_i[b] ? fl_addr_i[b] : rd_addr[bank_gnt_idx[b]];
+      ram_plane_q[b] <= fl_plane_i[b];
     end
-    if (wr_valid_i) begin
-      ram_wdata_q <= wr_data_i;
+    if (fl_we_i != '0) begin
+      ram_wdata_q <= fl_wdata_i;
+    end
+  end
+
+  // Pick each bank's bit-plane of the write-back
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      unique case (ram_plane_q[b])
+        2'd1: ram_wdata[b] = ram_wdata_q[1];
+        2'd2: ram_wdata[b] = ram_wdata_q[2];
+        default: ram_wdata[b] = ram_wdata_q[0];
+      endcase
     end
   end
 
@@ -173,13 +170,16 @@ module ks_staging_banks
         .DEPTH(BankDepth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req_q[b]),
         .we_i   (ram_we_q[b]),
         .addr_i (ram_addr_q[b]),
-        .wdata_i(ram_wdata_q),
+        .wdata_i(ram_wdata[b]),
         .rdata_o(ram_rdata[b])
     );
   end
+
+  assign fl_rdata_o = ram_rdata;
 
   // Follow each read to its bank output
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +204,7 @@ module ks_staging_banks
     end
   end
 
-  // Delay to the fixed read latency
+  // Delay to the read latency
   for (genvar i = 0; i < NUM_READERS; i++) begin : g_out
     logic  valid_q[OutStages+1];
     beat_t data_q [OutStages+1];
@@ -231,29 +231,43 @@ module ks_staging_banks
   end
 
   // Check parameters
-  `KS_ASSERT_INIT(g_latency_check, StgReadLatency > CaptureLatency)
+  `KS_ASSERT_INIT(g_latency_check, StgReadLatency >= MinLatency)
   `KS_ASSERT_INIT(g_rows_check, MaxCols % NumBanks == 0)
 
-  // Check the read ports
+  // Check the read ports: data only for a request at least the latency old
   for (genvar i = 0; i < NUM_READERS; i++) begin : g_check
+    logic [7:0] pending_q;
+    logic [StgReadLatency-2:0] young_q;
+    logic rd_accept;
+
+    assign rd_accept = rd_req_valid_i[i] && rd_req_ready_o[i];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q <= '0;
+        young_q   <= '0;
+      end else begin
+        pending_q <= pending_q + 8'(rd_accept) - 8'(rd_data_valid_o[i]);
+        young_q   <= {young_q[StgReadLatency-3:0], rd_accept};
+      end
+    end
+
     `KS_ASSERT(rd_slot_range_a, rd_req_valid_i[i] |-> 32'(rd_req_i[i].slot) < NUM_SLOTS)
     `KS_ASSERT(rd_row_range_a, rd_req_valid_i[i] |-> 32'(rd_req_i[i].beat) < MaxCols)
-    `KS_ASSERT(rd_ready_valid_a, rd_req_ready_o[i] |-> rd_req_valid_i[i])
-    `KS_ASSERT(rd_latency_a,
-               rd_req_valid_i[i] && rd_req_ready_o[i] |-> ##StgReadLatency rd_data_valid_o[i])
-    `KS_ASSERT(rd_data_origin_a,
-               rd_data_valid_o[i] |-> $past(rd_req_valid_i[i] && rd_req_ready_o[i], StgReadLatency))
+    `KS_ASSERT(rd_plane_range_a, rd_req_valid_i[i] |-> 32'(rd_req_i[i].plane) < MaxReadSlots)
+    `KS_ASSERT(rd_data_old_enough_a,
+               rd_data_valid_o[i] |-> 32'(pending_q) > 32'($countones(young_q)))
+    `KS_ASSERT(rd_pending_bound_a, 32'(pending_q) <= RequestDepth + StgReadLatency)
     `KS_ASSERT_KNOWN(rd_ready_known_a, rd_req_ready_o[i])
     `KS_ASSERT_KNOWN(rd_data_valid_known_a, rd_data_valid_o[i])
   end
 
   // Check that each bank serves at most one access a cycle
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_check
-    `KS_ASSERT(bank_one_access_a, $onehot0({bank_write[b], bank_gnt[b]}))
+    `KS_ASSERT(bank_one_access_a, $onehot0({fl_req_i[b], bank_gnt[b]}))
+    `KS_ASSERT(fl_claimed_a, fl_req_i[b] |-> fl_busy_i[b])
+    `KS_ASSERT(fl_addr_range_a, fl_req_i[b] |-> 32'(fl_addr_i[b]) < BankDepth)
+    `KS_ASSERT(fl_write_plane_a, fl_req_i[b] && fl_we_i[b] |-> 32'(fl_plane_i[b]) < MaxReadSlots)
   end
-
-  `KS_ASSERT(wr_row_range_a, wr_valid_i |-> 32'(wr_row_i) < MaxCols)
-  `KS_ASSERT(wr_slot_range_a, wr_valid_i |-> 32'(wr_slot_i) < NUM_SLOTS)
-  `KS_ASSERT(ready_low_in_reset_a, !active_q |-> rd_req_ready_o == '0)
 
 endmodule

@@ -5,8 +5,10 @@
 module ks_staging_input
   import ks_pkg::*;
 #(
-    parameter  int unsigned NUM_CTX = 264,
-    localparam int unsigned PlaneW  = 2
+    parameter  int unsigned NUM_SLOTS = 272,
+    parameter  int unsigned NUM_CTX   = 264,
+    localparam int unsigned NumBanks  = 8,
+    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks))
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -36,12 +38,14 @@ module ks_staging_input
     output logic ctx_touch_o,
     output logic ctx_end_o,
 
-    // Bank write
-    output logic                   wr_valid_o,
-    output slot_t                  wr_slot_o,
-    output logic  [BeatIndexW-1:0] wr_row_o,
-    output logic  [    PlaneW-1:0] wr_plane_o,
-    output beat_t                  wr_data_o,
+    // Bank accesses of the soft-bit assembler
+    output logic  [    NumBanks-1:0]                bank_busy_o,
+    output logic  [    NumBanks-1:0]                bank_req_o,
+    output logic  [    NumBanks-1:0]                bank_we_o,
+    output logic  [    NumBanks-1:0][BankAddrW-1:0] bank_addr_o,
+    output logic  [    NumBanks-1:0][          1:0] bank_plane_o,
+    output beat_t [MaxReadSlots-1:0]                bank_wdata_o,
+    input  beat_t [    NumBanks-1:0]                bank_rdata_i,
 
     // Read ends
     output logic       done_valid_o,
@@ -56,12 +60,20 @@ module ks_staging_input
   localparam int unsigned PopPipe = 2;
   localparam int unsigned PopCountW = $clog2(BeatW + 1);
   localparam int unsigned DoneDepth = 16;
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
 
-  // Beats past the ready decision that may still end a read: the input
-  // stage, the lookup, the mask stage, the count stages and two accepts.
-  localparam int unsigned InFlight = PopPipe + 5;
+  // Beats past the ready decision that are not yet in the assembler queue:
+  // two accepts, the input stage and the lookup.
+  localparam int unsigned InFlight = 4;
+  localparam logic [QueueCountW-1:0] QueueLimit = QueueCountW'(QueueDepth - InFlight);
+
+  // Beats that may end a read once the assembler issues one: its three
+  // stages, the mask stage, the count stages, the issue itself and the
+  // registered room.
+  localparam int unsigned IssueFlight = PopPipe + 6;
   localparam int unsigned DoneCountW = $clog2(DoneDepth + 1);
-  localparam logic [DoneCountW-1:0] DoneLimit = DoneCountW'(DoneDepth - InFlight);
+  localparam logic [DoneCountW-1:0] DoneLimit = DoneCountW'(DoneDepth - IssueFlight);
 
   typedef logic [CtxAddrW-1:0] ctx_addr_t;
 
@@ -88,6 +100,15 @@ module ks_staging_input
     logic drain;
     read_status_e status;
   } side_t;
+
+  // Carried through the assembler with each beat
+  typedef struct packed {
+    side_t side;
+    logic count;
+    logic full;
+    logic partial;
+    logic [7:0] length;
+  } beat_side_t;
 
   logic in_ready_q;
   logic f_valid_q;
@@ -125,15 +146,20 @@ module ks_staging_input
   logic err_valid_d;
   err_t err_d;
 
+  logic asm_ready;
+  logic [QueueCountW-1:0] queue_count;
+  logic done_room_q;
+  beat_side_t asm_side;
+  logic asm_out_valid;
+  beat_t asm_out_data;
+  beat_side_t asm_out_side;
+
   logic m_valid_q;
-  logic m_write_q;
   logic m_count_q;
   logic m_full_q;
   logic m_partial_q;
   logic [7:0] m_length_q;
   beat_t m_data_q;
-  slot_t m_slot_q;
-  logic [BeatIndexW-1:0] m_row_q;
   side_t m_side_q;
   beat_t zero_mask;
   beat_t zero_bits;
@@ -157,14 +183,16 @@ module ks_staging_input
   logic err_valid_q;
   err_t err_q;
 
-  // Accept a beat while the read-end queue has room for every beat in flight
+  // Accept a beat while the assembler queue has room for every beat in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_ready_q <= 1'b0;
-      f_valid_q  <= 1'b0;
+      in_ready_q  <= 1'b0;
+      f_valid_q   <= 1'b0;
+      done_room_q <= 1'b0;
     end else begin
-      in_ready_q <= done_count <= DoneLimit;
-      f_valid_q  <= fd_valid_i && in_ready_q;
+      in_ready_q  <= queue_count <= QueueLimit;
+      f_valid_q   <= fd_valid_i && in_ready_q;
+      done_room_q <= done_count <= DoneLimit;
     end
   end
 
@@ -193,6 +221,7 @@ module ks_staging_input
       .DEPTH(NUM_CTX)
   ) u_read_table (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (rt_we_i),
       .waddr_i(ctx_addr_t'(rt_ctx_i)),
       .wdata_i(rt_wdata),
@@ -206,6 +235,7 @@ module ks_staging_input
       .DEPTH(NUM_CTX)
   ) u_progress (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ctx_touch_o),
       .waddr_i(ctx_addr_t'(u_ctx)),
       .wdata_i(progress_next),
@@ -286,11 +316,9 @@ module ks_staging_input
     end
   end
 
-  // Store plane 0 and count its zeros. Later planes of a soft read are
-  // checked here and assembled into their slots elsewhere.
-  assign write_bank = ctx_touch_o && ctx_open_i && expected && in_length &&
-      u_user_q.plane == '0 && entry.count != '0;
-  assign count_zeros = ctx_touch_o && ctx_open_i && expected && in_length && u_user_q.plane == '0;
+  // Store every plane of an open read and count the zeros of plane 0
+  assign write_bank  = ctx_open_i && expected && in_length && entry.count != '0;
+  assign count_zeros = ctx_open_i && expected && in_length && u_user_q.plane == '0;
 
   // Log a dropped beat, nothing for an abandoned read
   always_comb begin
@@ -342,43 +370,73 @@ module ks_staging_input
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
-  // Register the bank write and the zero mask
+  // Hand every beat of a live read to the assembler, which writes it and
+  // passes it on to the zero count and the read end in order
+  assign asm_side = '{
+          side: '{
+              ctx: u_ctx,
+              seq: u_user_q.read_tag.seq,
+              slot: entry.slot,
+              fresh: ctx_fresh_i,
+              read_end: read_end,
+              drain: ctx_abandoned_i,
+              status: status
+          },
+          count: count_zeros,
+          full: progress.beat < entry.cw_bits[CwBitsW-1:8],
+          partial: progress.beat == entry.cw_bits[CwBitsW-1:8],
+          length: entry.cw_bits[7:0]
+      };
+
+  ks_softbit #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .SIDE_W   ($bits(beat_side_t)),
+      .DEPTH    (QueueDepth)
+  ) u_softbit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (ctx_touch_o),
+      .in_ready_o   (asm_ready),
+      .in_write_i   (write_bank),
+      .in_first_i   (u_user_q.plane == '0),
+      .in_count_i   (entry.count),
+      .in_slot_i    (entry.slot),
+      .in_row_i     (progress.beat),
+      .in_data_i    (u_data_q),
+      .in_side_i    (asm_side),
+      .queue_count_o(queue_count),
+      .out_room_i   (done_room_q),
+      .out_valid_o  (asm_out_valid),
+      .out_data_o   (asm_out_data),
+      .out_side_o   (asm_out_side),
+      .bank_busy_o  (bank_busy_o),
+      .bank_req_o   (bank_req_o),
+      .bank_we_o    (bank_we_o),
+      .bank_addr_o  (bank_addr_o),
+      .bank_plane_o (bank_plane_o),
+      .bank_wdata_o (bank_wdata_o),
+      .bank_rdata_i (bank_rdata_i)
+  );
+
+  // Register the zero mask
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q <= 1'b0;
-      m_write_q <= 1'b0;
     end else begin
-      m_valid_q <= ctx_touch_o;
-      m_write_q <= write_bank;
+      m_valid_q <= asm_out_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctx_touch_o) begin
-      m_count_q <= count_zeros;
-      m_full_q <= progress.beat < entry.cw_bits[CwBitsW-1:8];
-      m_partial_q <= progress.beat == entry.cw_bits[CwBitsW-1:8];
-      m_length_q <= entry.cw_bits[7:0];
-      m_data_q <= u_data_q;
-      m_slot_q <= entry.slot[0];
-      m_row_q <= progress.beat;
-      m_side_q <= '{
-          ctx: u_ctx,
-          seq: u_user_q.read_tag.seq,
-          slot: entry.slot,
-          fresh: ctx_fresh_i,
-          read_end: read_end,
-          drain: ctx_abandoned_i,
-          status: status
-      };
+    if (asm_out_valid) begin
+      m_count_q <= asm_out_side.count;
+      m_full_q <= asm_out_side.full;
+      m_partial_q <= asm_out_side.partial;
+      m_length_q <= asm_out_side.length;
+      m_data_q <= asm_out_data;
+      m_side_q <= asm_out_side.side;
     end
   end
-
-  assign wr_valid_o = m_write_q;
-  assign wr_slot_o  = m_slot_q;
-  assign wr_row_o   = m_row_q;
-  assign wr_plane_o = '0;
-  assign wr_data_o  = m_data_q;
 
   // Count the zeros below cw_bits
   always_comb begin
@@ -429,6 +487,7 @@ module ks_staging_input
       .DEPTH(NUM_CTX)
   ) u_zeros (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (z_valid),
       .waddr_i(ctx_addr_t'(z.ctx)),
       .wdata_i(zeros_new),
@@ -501,17 +560,17 @@ module ks_staging_input
 
   // Check parameters
   `KS_ASSERT_INIT(g_pipe_check, PopPipe >= 1)
-  `KS_ASSERT_INIT(g_done_depth_check, DoneDepth > InFlight)
+  `KS_ASSERT_INIT(g_done_depth_check, DoneDepth > IssueFlight)
+  `KS_ASSERT_INIT(g_queue_depth_check, QueueDepth > InFlight)
 
   // Check the flash data handshake and the pipeline
   `KS_ASSERT(rt_ctx_range_a, rt_we_i |-> 32'(rt_ctx_i) < NUM_CTX)
   `KS_ASSERT(done_never_lost_a, done_push |-> done_push_ready)
   `KS_ASSERT(end_has_tag_a, ctx_end_o |-> ctx_touch_o)
-  `KS_ASSERT(write_open_a, m_write_q |-> m_valid_q)
+  `KS_ASSERT(queue_room_a, ctx_touch_o |-> asm_ready)
   `KS_ASSERT(zeros_bound_a, z_valid |-> 32'(zero_count) <= BeatW)
   `KS_ASSERT_KNOWN(fd_ready_known_a, fd_ready_o)
   `KS_ASSERT_KNOWN(err_valid_known_a, err_valid_o)
   `KS_ASSERT_KNOWN(done_valid_known_a, done_valid_o)
-  `KS_ASSERT_KNOWN(wr_valid_known_a, wr_valid_o)
 
 endmodule

@@ -7,9 +7,8 @@ module ks_staging_pool
 #(
     parameter int unsigned NUM_SLOTS = 272,
     parameter int unsigned NUM_CTX = 264,
-    parameter int unsigned NUM_READERS = 3,
-    localparam int unsigned NumClasses = 3,
-    localparam int unsigned PlaneW = 2
+    parameter int unsigned NUM_READERS = 4,
+    localparam int unsigned NumClasses = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,11 +51,6 @@ module ks_staging_pool
     output logic  [   StrobeW-1:0] rt_strobes_o,
     output logic  [BeatIndexW-1:0] rt_plane_beats_o,
     output logic  [   CwBitsW-1:0] rt_cw_bits_o,
-
-    // Bit-plane of a granted slot
-    output logic               plane_we_o,
-    output slot_t              plane_slot_o,
-    output logic  [PlaneW-1:0] plane_o,
 
     // Grant events
     output logic       grant_valid_o,
@@ -390,10 +384,6 @@ module ks_staging_pool
     end
   end
 
-  assign plane_we_o       = take_slot;
-  assign plane_slot_o     = new_slot;
-  assign plane_o          = PlaneW'(g_index_q);
-
   // Publish the read record and its slot list, then open the read a cycle
   // later, once a beat's table lookup can no longer return the old record.
   assign rt_we_o          = grant_state_q == GrantCommit;
@@ -415,6 +405,7 @@ module ks_staging_pool
       .DEPTH(NUM_CTX)
   ) u_slot_list (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (rt_we_o),
       .waddr_i(ctx_addr_t'(g_ctx_q)),
       .wdata_i(list_wdata),
@@ -655,6 +646,10 @@ module ks_staging_pool
   `KS_ASSERT(one_pop_a, $onehot0(head_pop))
   `KS_ASSERT(release_blocks_grant_a, rel_fire |-> !start)
   `KS_ASSERT(req_slots_a, req_valid |-> req.slots inside {2'd1, 2'd2, 2'd3})
+  `KS_ASSERT(
+      req_strobes_a,
+      req_valid |-> req.slots == 2'd1 && req.strobes == 3'd1 || req.slots == 2'd2 && req.strobes == 3'd3 || req.slots == 2'd3 && req.strobes == 3'd7)
+  `KS_ASSERT(req_soft_class_a, req_valid && req.slots != 2'd1 |-> req.slot_class != ClassNormal)
   `KS_ASSERT(req_ctx_range_a, req_valid |-> 32'(req.ctx) < NUM_CTX)
   `KS_ASSERT(req_class_a,
              req_valid |-> req.slot_class inside {ClassNormal, ClassRecovery, ClassMember})
