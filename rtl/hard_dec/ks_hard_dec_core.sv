@@ -255,6 +255,7 @@ module ks_hard_dec_core
         .PIPE (1)
     ) u_shift (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .z_i    (z_q),
         .shift_i(ShiftLaneW'(t1.shift[k])),
         .data_i (synd_rows[k]),
@@ -418,6 +419,7 @@ module ks_hard_dec_core
         .PIPE (1)
     ) u_shift (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .z_i    (z_q),
         .shift_i(spread_by[k]),
         .data_i (spread_in[k]),

@@ -51,6 +51,7 @@ module ks_hard_dec_set
       .DEPTH(MaxCols)
   ) u_channel (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .we_i   (y_we_i),
       .waddr_i(y_waddr_i),
       .wdata_i(y_wdata_i),
@@ -64,6 +65,7 @@ module ks_hard_dec_set
       .DEPTH(MaxCols)
   ) u_current (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .we_i   (x_we_i),
       .waddr_i(x_waddr_i),
       .wdata_i(x_wdata_i),
@@ -77,6 +79,7 @@ module ks_hard_dec_set
       .DEPTH(MaxCols)
   ) u_colmap (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .we_i   (map_we_i),
       .waddr_i(map_waddr_i),
       .wdata_i(map_wdata_i),

@@ -370,6 +370,7 @@ module ks_intake
       .DEPTH(NumCtx)
   ) u_info (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .we_i   (alloc),
       .waddr_i(CtxIdxW'(alloc_ctx)),
       .wdata_i(info_wdata),
@@ -384,6 +385,7 @@ module ks_intake
       .DEPTH(HOST_CTX)
   ) u_profile (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .we_i   (alloc),
       .waddr_i(HostIdxW'(alloc_ctx)),
       .wdata_i(pending_head.desc.profile),

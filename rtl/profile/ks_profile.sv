@@ -571,6 +571,7 @@ module ks_profile
       .DEPTH(NumProfiles * MaxCols)
   ) u_colmap (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .req_i  (map_req || fetch_req),
       .we_i   (map_we),
       .addr_i (map_req ? map_addr : fetch_addr),
@@ -604,6 +605,7 @@ module ks_profile
       .DEPTH(NumProfiles * MaxEntries)
   ) u_list (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .req_i  (list_we || list_fetch_req),
       .we_i   (list_we),
       .addr_i (list_we ? list_addr : list_fetch_addr),

@@ -205,6 +205,7 @@ module ks_profile_llr
       .DEPTH(NumWords)
   ) u_table (
       .clk_i  (clk_i),
+      .rst_ni(rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),
