@@ -1,0 +1,1411 @@
+// Soft decoder testbench
+
+// The models update their own state with blocking assignments inside clocked
+// processes, frame fields are read only in messages, and rst_n drives both the
+// decoder's asynchronous reset and the models' clocked checks
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off SYNCASYNCNET */
+
+module tb_soft_dec #(
+    parameter int unsigned LANES = 128,
+    parameter int unsigned MAX_Z = 256
+);
+  import ks_pkg::*;
+  import ks_ref_code_pkg::*;
+  import ks_ref_soft_pkg::*;
+
+  localparam int unsigned PoolSlots = 24;
+  localparam int unsigned NumCtx = MaxCtx;
+  localparam int unsigned SpeedLimit = 1300;
+  localparam int unsigned DefaultLimit = 20;
+  localparam int unsigned DefaultNorm = 12;
+
+  // Frame and its expected outcome
+  class tb_frame;
+    int unsigned id;
+    string prof_name;
+    ref_profile prof;
+    int unsigned prof_num;
+    gen_t gen;
+    int unsigned cw_index;
+    int unsigned strobes;
+    int unsigned error_permille;
+    int unsigned page_type;
+    int unsigned bucket;
+    ctx_t ctx;
+    slot_t slot[MaxReadSlots];
+    byte unsigned index[];
+    ref_word_t codeword[];
+    int unsigned max_iter;
+    int unsigned norm;
+    llr_set_t llr;
+    bit llr_taken;
+    bit check_ref;
+    ref_soft_result_t exp;
+    ref_word_t exp_pay[];
+    bit result_seen;
+    soft_result_t got;
+    int unsigned beats_seen;
+    int unsigned pay_diff;
+    bit early_payload;
+    int unsigned frees;
+    longint unsigned t_dispatch;
+    longint unsigned t_loaded;
+    longint unsigned t_result;
+    longint unsigned t_done;
+  endclass
+
+  typedef enum int {
+    SlotFree,
+    SlotQueued,
+    SlotDecoder
+  } slot_state_e;
+
+  // Clock, reset and DUT
+  logic clk;
+  logic rst_n;
+
+  soft_cfg_t cfg;
+
+  logic disp_valid;
+  logic disp_ready;
+  soft_disp_t disp;
+
+  logic list_req_valid;
+  logic list_req_ready;
+  profile_t list_req_profile;
+  logic list_valid;
+  logic list_ready;
+  circ_beat_t list_beat;
+
+  logic inval_valid;
+  profile_t inval_profile;
+
+  logic llr_req_valid;
+  logic llr_req_ready;
+  llr_key_t llr_req;
+  logic llr_rsp_valid;
+  llr_set_t llr_rsp;
+
+  logic rd_req_valid;
+  logic rd_req_ready;
+  stg_read_t rd_req;
+  logic rd_data_valid;
+  beat_t rd_data;
+
+  logic free_valid;
+  logic free_ready;
+  slot_t free_slot;
+
+  logic res_valid;
+  logic res_ready;
+  soft_result_t res;
+
+  logic pay_valid;
+  logic pay_ready;
+  payload_beat_t pay;
+
+  // The behavioural model stands in for the RTL in the testbench self-check
+`ifdef KS_SOFT_MODEL
+  `define KS_SOFT_DUT tb_soft_model
+`else
+  `define KS_SOFT_DUT ks_soft_dec
+`endif
+
+  `KS_SOFT_DUT #(
+      .LANES(LANES),
+      .MAX_Z(MAX_Z)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .disp_valid_i      (disp_valid),
+      .disp_ready_o      (disp_ready),
+      .disp_i            (disp),
+      .list_req_valid_o  (list_req_valid),
+      .list_req_ready_i  (list_req_ready),
+      .list_req_profile_o(list_req_profile),
+      .list_valid_i      (list_valid),
+      .list_ready_o      (list_ready),
+      .list_i            (list_beat),
+      .inval_valid_i     (inval_valid),
+      .inval_profile_i   (inval_profile),
+      .llr_req_valid_o   (llr_req_valid),
+      .llr_req_ready_i   (llr_req_ready),
+      .llr_req_o         (llr_req),
+      .llr_rsp_valid_i   (llr_rsp_valid),
+      .llr_rsp_i         (llr_rsp),
+      .rd_req_valid_o    (rd_req_valid),
+      .rd_req_ready_i    (rd_req_ready),
+      .rd_req_o          (rd_req),
+      .rd_data_valid_i   (rd_data_valid),
+      .rd_data_i         (rd_data),
+      .free_valid_o      (free_valid),
+      .free_ready_i      (free_ready),
+      .free_slot_o       (free_slot),
+      .res_valid_o       (res_valid),
+      .res_ready_i       (res_ready),
+      .res_o             (res),
+      .pay_valid_o       (pay_valid),
+      .pay_ready_i       (pay_ready),
+      .pay_o             (pay)
+  );
+
+  initial clk = 1'b0;
+  always #2 clk = ~clk;
+
+  // Shared testbench state
+  string cases_dir;
+  string dump_dir;
+  string test_name;
+  bit trace;
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  ref_profile profiles[string];
+  ref_cw_set codewords[string];
+  ref_profile table_prof[NumProfiles];
+  string table_name[NumProfiles];
+  gen_t table_gen[NumProfiles];
+  llr_set_t llr_table[int unsigned];
+  tb_frame pending[$];
+  tb_frame inflight[int unsigned];
+  tb_frame llr_wait[$];
+  tb_frame finished[$];
+  slot_state_e slot_state[PoolSlots];
+  tb_frame slot_frame[PoolSlots];
+  int unsigned slot_plane[PoolSlots];
+  ref_word_t slot_data[PoolSlots][];
+  bit slot_row_read[PoolSlots][];
+  int unsigned frame_count;
+  int unsigned fetch_count;
+  int unsigned llr_count;
+  int unsigned free_count;
+  int unsigned payload_ctx;
+  bit payload_open;
+  bit flush;
+  bit check_ref_default;
+
+  // Backpressure in percent of cycles with ready or valid high
+  int unsigned p_disp;
+  int unsigned p_list_req;
+  int unsigned p_list;
+  int unsigned p_llr_req;
+  int unsigned p_rd;
+  int unsigned p_free;
+  int unsigned p_res;
+  int unsigned p_pay;
+  int unsigned list_delay_max;
+  int unsigned rd_extra_max;
+  int unsigned llr_latency;
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic void tb_pass(string what);
+    passed++;
+    $display("[%0d] PASS %s", cycle, what);
+  endfunction
+
+  function automatic void tb_fail(string what);
+    failed++;
+    $display("[%0d] FAIL %s", cycle, what);
+  endfunction
+
+  function automatic void tb_check(bit ok, string what);
+    if (ok) tb_pass(what);
+    else tb_fail(what);
+  endfunction
+
+  function automatic string frame_text(tb_frame f);
+    return $sformatf(
+        "frame %0d (%s cw %0d, S %0d, %0d per mille, profile %0d gen %0d, ctx %0d slots %0d %0d %0d, limit %0d N %0d)",
+        f.id,
+        f.prof_name,
+        f.cw_index,
+        f.strobes,
+        f.error_permille,
+        f.prof_num,
+        f.gen,
+        f.ctx,
+        f.slot[0],
+        f.slot[1],
+        f.slot[2],
+        f.max_iter,
+        f.norm
+    );
+  endfunction
+
+  function automatic int unsigned key_int(llr_key_t key);
+    return int'(key);
+  endfunction
+
+  function automatic llr_set_t default_llr(bit seven);
+    llr_set_t set;
+    if (seven) set = '{-5'sd16, -5'sd11, -5'sd7, -5'sd2, 5'sd2, 5'sd7, 5'sd11, 5'sd15};
+    else set = '{5'sd9, -5'sd3, 5'sd14, -5'sd8, -5'sd12, -5'sd4, 5'sd4, 5'sd12};
+    return set;
+  endfunction
+
+  function automatic llr_set_t table_llr(llr_key_t key);
+    if (llr_table.exists(key_int(key))) return llr_table[key_int(key)];
+    return default_llr(key.seven);
+  endfunction
+
+  // Write a failing frame's soft planes for replay
+  function automatic void dump_frame(tb_frame f);
+    int fd;
+    string path;
+    ref_word_t beats[];
+    if (dump_dir == "") return;
+    path = $sformatf("%s/%s_frame%0d.sfr", dump_dir, test_name, f.id);
+    fd   = $fopen(path, "w");
+    if (fd == 0) return;
+    $fdisplay(fd, "# soft planes of %s, %s", test_name, frame_text(f));
+    $fdisplay(fd, "frames 1 beats %0d", f.prof.plane_beats());
+    $fwrite(fd, "read %0d %0d %0d %0d", f.cw_index, f.strobes, f.max_iter, f.norm);
+    for (int i = 0; i < 8; i++) $fwrite(fd, " %0d", int'(f.llr[i]));
+    $fwrite(fd, "\n");
+    for (int unsigned b = 0; b < MaxReadSlots; b++) begin
+      ref_soft_planes(f.prof, f.index, b, beats);
+      foreach (beats[i]) $fdisplay(fd, "%064h", beats[i]);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Count cycles and stop a test that hangs outside a drain
+  longint unsigned cycle_limit;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == cycle_limit) begin
+      tb_fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
+      finish_test();
+    end
+  end
+
+  // Dispatch source
+  bit presenting;
+
+  always @(posedge clk) begin
+    if (disp_valid && disp_ready && pending.size() == 0) begin
+      tb_fail("dispatch accepted with nothing presented");
+    end else if (disp_valid && disp_ready) begin
+      automatic tb_frame f = pending.pop_front();
+      if (!rst_n) tb_fail("dispatch accepted in reset");
+      f.t_dispatch = cycle;
+      if (trace) $display("[%0d] dispatch %s", cycle, frame_text(f));
+      inflight[int'(f.ctx)] = f;
+      llr_wait.push_back(f);
+      for (int unsigned b = 0; b < f.strobes / 3 + 1; b++) begin
+        automatic int unsigned s = int'(f.slot[b]);
+        slot_state[s] = SlotDecoder;
+        foreach (slot_row_read[s][r]) slot_row_read[s][r] = 0;
+      end
+      presenting = 0;
+    end
+    if (flush) begin
+      presenting = 0;
+      flush = 0;
+    end
+    if (!presenting && pending.size() > 0 && chance(p_disp)) begin
+      disp.ctx <= pending[0].ctx;
+      disp.slot <= {pending[0].slot[2], pending[0].slot[1], pending[0].slot[0]};
+      disp.strobes <= StrobeW'(pending[0].strobes);
+      disp.profile <= profile_t'(pending[0].prof_num);
+      disp.gen <= pending[0].gen;
+      disp.page_type <= PageTypeW'(pending[0].page_type);
+      disp.bucket <= BucketW'(pending[0].bucket);
+      presenting = 1;
+    end
+    disp_valid <= presenting;
+  end
+
+  // Circulant list server
+  bit fetch_active;
+  int unsigned fetch_num;
+  int unsigned fetch_entry;
+  int unsigned fetch_wait;
+
+  function automatic bit profile_in_flight(int unsigned num);
+    foreach (inflight[c]) if (inflight[c].prof_num == num) return 1;
+    return 0;
+  endfunction
+
+  function automatic circ_beat_t circ_beat(int unsigned num, int unsigned e);
+    circ_beat_t b;
+    ref_profile p = table_prof[num];
+    b.profile = profile_t'(num);
+    b.gen = table_gen[num];
+    b.geom = p.geom();
+    b.row = BlockRowW'(p.entry_row[e]);
+    b.col = BlockColW'(p.entry_col[e]);
+    b.shift = ShiftW'(p.entry_shift[e]);
+    b.last = (e == p.entry_row.size() - 1);
+    b.row_last = b.last || (p.entry_row[e+1] != p.entry_row[e]);
+    return b;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_req_ready <= 1'b0;
+      list_valid <= 1'b0;
+      fetch_active = 0;
+    end else begin
+      automatic bit valid_now = list_valid;
+      if (list_req_valid && list_req_ready) begin
+        fetch_num = int'(list_req_profile);
+        fetch_active = 1;
+        fetch_entry = 0;
+        fetch_wait = 2 + $urandom_range(list_delay_max);
+        fetch_count++;
+        if (trace) $display("[%0d] list fetch of profile %0d", cycle, fetch_num);
+        if (!profile_in_flight(fetch_num))
+          tb_fail($sformatf("circulant list fetch of profile %0d with no frame of it", fetch_num));
+        if (table_prof[fetch_num] == null) begin
+          tb_fail($sformatf("circulant list fetch of unloaded profile %0d", fetch_num));
+          fetch_active = 0;
+        end
+      end
+      if (list_valid && list_ready) begin
+        valid_now = 0;
+        fetch_entry++;
+        if (fetch_entry == table_prof[fetch_num].entry_row.size()) fetch_active = 0;
+      end
+      if (fetch_wait > 0) fetch_wait--;
+      else if (fetch_active && !valid_now && chance(p_list)) begin
+        list_beat <= circ_beat(fetch_num, fetch_entry);
+        valid_now = 1;
+      end
+      list_valid <= valid_now;
+      list_req_ready <= !fetch_active && chance(p_list_req);
+    end
+  end
+
+  // LLR set server, in order and a fixed two cycles after the request
+  typedef struct {
+    longint unsigned due;
+    llr_set_t set;
+  } llr_pend_t;
+  llr_pend_t llr_pipe[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_req_ready <= 1'b0;
+      llr_rsp_valid <= 1'b0;
+      llr_pipe.delete();
+    end else begin
+      if (llr_req_valid && llr_req_ready) take_llr_request();
+      if (llr_pipe.size() > 0 && llr_pipe[0].due <= cycle + 1) begin
+        llr_rsp_valid <= 1'b1;
+        llr_rsp <= llr_pipe[0].set;
+        void'(llr_pipe.pop_front());
+      end else begin
+        llr_rsp_valid <= 1'b0;
+        llr_rsp <= {$urandom, $urandom};
+      end
+      llr_req_ready <= chance(p_llr_req);
+    end
+  end
+
+  function automatic void take_llr_request();
+    tb_frame   f;
+    llr_key_t  want;
+    llr_pend_t entry;
+    llr_count++;
+    entry.due = cycle + llr_latency;
+    entry.set = table_llr(llr_req);
+    llr_pipe.push_back(entry);
+    if (llr_wait.size() == 0) begin
+      tb_fail($sformatf("LLR request %h with no dispatched frame waiting for one", llr_req));
+      return;
+    end
+    f = llr_wait.pop_front();
+    want = ref_llr_key(profile_t'(f.prof_num), f.page_type, f.bucket, f.strobes);
+    if (llr_req != want) begin
+      tb_fail($sformatf("%s LLR key %h, expected %h", frame_text(f), llr_req, want));
+      return;
+    end
+    f.llr = entry.set;
+    f.llr_taken = 1;
+    if (trace) $display("[%0d] LLR request for frame %0d", cycle, f.id);
+    if (f.check_ref) begin
+      f.exp = ref_soft_decode(f.prof, f.index, f.strobes, f.llr, f.max_iter, f.norm);
+      ref_payload_beats(f.prof, f.exp.bits, f.exp_pay);
+    end
+  endfunction
+
+  // Staging read port: ready from a flop, data in order after at least
+  // StgReadLatency cycles
+  typedef struct {
+    longint unsigned due;
+    beat_t data;
+    int frame_id;
+  } stage_t;
+  stage_t stage_queue[$];
+  longint unsigned stage_last_due;
+  tb_frame frame_by_id[int unsigned];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_ready  <= 1'b0;
+      rd_data_valid <= 1'b0;
+      stage_queue.delete();
+      stage_last_due = 0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) take_read();
+      if (stage_queue.size() > 0 && stage_queue[0].due <= cycle + 1) begin
+        automatic stage_t head = stage_queue.pop_front();
+        rd_data_valid <= 1'b1;
+        rd_data <= head.data;
+        if (head.frame_id >= 0 && frame_by_id.exists(head.frame_id))
+          frame_by_id[head.frame_id].t_loaded = cycle + 1;
+      end else begin
+        rd_data_valid <= 1'b0;
+        rd_data <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      end
+      rd_req_ready <= chance(p_rd);
+    end
+  end
+
+  function automatic void take_read();
+    stage_t entry;
+    int unsigned s = int'(rd_req.slot);
+    int unsigned b = int'(rd_req.beat);
+    entry.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    entry.frame_id = -1;
+    entry.due = cycle + StgReadLatency + $urandom_range(rd_extra_max);
+    if (entry.due <= stage_last_due) entry.due = stage_last_due + 1;
+    stage_last_due = entry.due;
+    if (s >= PoolSlots || slot_state[s] != SlotDecoder) begin
+      tb_fail($sformatf("read of slot %0d row %0d that the decoder does not own", s, b));
+    end else if (int'(rd_req.plane) != slot_plane[s]) begin
+      tb_fail($sformatf(
+              "read of slot %0d with plane %0d, the slot holds plane %0d",
+              s,
+              rd_req.plane,
+              slot_plane[s]
+              ));
+    end else if (b >= slot_data[s].size()) begin
+      tb_fail($sformatf(
+              "read of slot %0d row %0d past the plane of %0d rows", s, b, slot_data[s].size()));
+    end else begin
+      entry.data = slot_data[s][b];
+      entry.frame_id = int'(slot_frame[s].id);
+      slot_row_read[s][b] = 1;
+      if (trace) $display("[%0d] read slot %0d plane %0d row %0d", cycle, s, rd_req.plane, b);
+    end
+    stage_queue.push_back(entry);
+  endfunction
+
+  // Slot free checker
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_ready <= 1'b0;
+    end else begin
+      if (free_valid && free_ready) begin
+        automatic int unsigned s = int'(free_slot);
+        if (s >= PoolSlots || slot_state[s] != SlotDecoder) begin
+          tb_fail($sformatf("free of slot %0d that the decoder does not own", s));
+        end else begin
+          automatic int unsigned unread = 0;
+          foreach (slot_row_read[s][r]) if (!slot_row_read[s][r]) unread++;
+          if (unread != 0) tb_fail($sformatf("slot %0d freed with %0d rows unread", s, unread));
+          slot_state[s] = SlotFree;
+          slot_frame[s].frees++;
+          free_count++;
+          if (trace) $display("[%0d] free slot %0d", cycle, s);
+          foreach (slot_data[s][b])
+          slot_data[s][b] = {
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          };
+        end
+      end
+      free_ready <= chance(p_free);
+    end
+  end
+
+  // Result and payload sinks, in one block so that a result and the first
+  // beat of its payload may be taken in the same cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_ready <= 1'b0;
+      pay_ready <= 1'b0;
+      payload_open = 0;
+    end else begin
+      if (pay_valid && !payload_open) check_offer();
+      if (res_valid && res_ready) take_result();
+      if (pay_valid && pay_ready) take_payload();
+      res_ready <= chance(p_res);
+      pay_ready <= chance(p_pay);
+    end
+  end
+
+  // Note the first cycle of each result for the speed figures
+  always @(posedge clk) begin
+    if (rst_n && res_valid && inflight.exists(
+            int'(res.ctx)
+        ) && inflight[int'(res.ctx)].t_result == 0)
+      inflight[int'(res.ctx)].t_result = cycle;
+  end
+
+  // A payload may be offered only after the handshake of its result
+  function automatic void check_offer();
+    tb_frame f;
+    if (!inflight.exists(int'(pay.ctx))) return;
+    f = inflight[int'(pay.ctx)];
+    if (!f.result_seen && !f.early_payload) begin
+      f.early_payload = 1;
+      tb_fail({frame_text(f), " payload offered before the result handshake"});
+    end
+  endfunction
+
+  function automatic void frame_done(tb_frame f);
+    f.t_done = cycle;
+    finished.push_back(f);
+    inflight.delete(int'(f.ctx));
+    frame_by_id.delete(f.id);
+  endfunction
+
+  function automatic void take_result();
+    tb_frame f;
+    soft_result_t want;
+    if (!inflight.exists(int'(res.ctx)) || inflight[int'(res.ctx)].result_seen) begin
+      tb_fail($sformatf("result for ctx %0d with no frame waiting for it", res.ctx));
+      return;
+    end
+    f = inflight[int'(res.ctx)];
+    f.result_seen = 1;
+    f.got = res;
+    if (f.t_result == 0) f.t_result = cycle;
+    if (trace) $display("[%0d] result ctx %0d", cycle, res.ctx);
+    if (!f.llr_taken) begin
+      tb_fail({frame_text(f), " result before its LLR set was fetched"});
+      frame_done(f);
+      return;
+    end
+    if (f.check_ref) begin
+      want = ref_to_soft_result(f.ctx, f.exp);
+      if (res == want) begin
+        passed++;
+      end else begin
+        tb_fail($sformatf(
+                "%s result: expected conv %0d iter %0d corr %0d weight %0d, seen conv %0d iter %0d corr %0d weight %0d",
+                frame_text(
+                    f
+                ),
+                want.converged,
+                want.iterations,
+                want.corrected,
+                want.final_weight,
+                res.converged,
+                res.iterations,
+                res.corrected,
+                res.final_weight
+                ));
+        dump_frame(f);
+      end
+    end
+    if (res.converged && res.final_weight != 0)
+      tb_fail({frame_text(f), " reported converged with a nonzero final weight"});
+    if (!res.converged) frame_done(f);
+  endfunction
+
+  function automatic void take_payload();
+    tb_frame f;
+    int unsigned b;
+    ref_word_t mask;
+    ref_word_t want;
+    bit last_want;
+    if (payload_open && int'(pay.ctx) != payload_ctx)
+      tb_fail($sformatf("payload of ctx %0d interleaved into ctx %0d", pay.ctx, payload_ctx));
+    payload_open = !pay.last;
+    payload_ctx  = int'(pay.ctx);
+    if (!inflight.exists(int'(pay.ctx)) || !inflight[int'(pay.ctx)].result_seen) begin
+      tb_fail($sformatf("payload beat for ctx %0d before its result or with no frame", pay.ctx));
+      return;
+    end
+    f = inflight[int'(pay.ctx)];
+    b = f.beats_seen;
+    mask = ref_payload_mask(f.prof, b);
+    last_want = (b == f.prof.payload_beats() - 1);
+    want = f.check_ref ? f.exp_pay[b] : f.codeword[b] & mask;
+    if ((pay.data & mask) != (f.codeword[b] & mask)) f.pay_diff++;
+    if (!f.got.converged) begin
+      tb_fail({frame_text(f), " failed frame sends a payload"});
+    end else if ((pay.data & mask) != want || pay.last != last_want ||
+                 pay.bytes != PayloadBytesW'(f.prof.payload_bytes())) begin
+      if (f.check_ref || pay.last != last_want ||
+          pay.bytes != PayloadBytesW'(f.prof.payload_bytes())) begin
+        tb_fail($sformatf(
+                "%s payload beat %0d: bytes %0d last %0d, expected bytes %0d last %0d, %0d data bits differ",
+                frame_text(
+                    f
+                ),
+                b,
+                pay.bytes,
+                pay.last,
+                f.prof.payload_bytes(),
+                last_want,
+                $countones(
+                    (pay.data & mask) ^ want
+                )
+                ));
+        dump_frame(f);
+      end
+    end else begin
+      passed++;
+    end
+    f.beats_seen++;
+    if (pay.last || f.beats_seen >= f.prof.payload_beats()) begin
+      frame_done(f);
+      payload_open = 0;
+    end
+  endfunction
+
+  // Readies and valids of the decoder stay low in reset
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 2) begin
+      if (disp_ready || list_ready) tb_fail("ready output high in reset");
+      if (list_req_valid || llr_req_valid || rd_req_valid || free_valid || res_valid || pay_valid)
+        tb_fail("valid output high in reset");
+    end
+  end
+
+  a_list_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_req_valid && !list_req_ready |=> list_req_valid && $stable(
+      list_req_profile
+  ))
+  else tb_fail("list request dropped or changed while stalled");
+
+  a_llr_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_req_valid && !llr_req_ready |=> llr_req_valid && $stable(
+      llr_req
+  ))
+  else tb_fail("LLR request dropped or changed while stalled");
+
+  a_rd_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ))
+  else tb_fail("read request dropped or changed while stalled");
+
+  a_free_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid && !free_ready |=> free_valid && $stable(
+      free_slot
+  ))
+  else tb_fail("slot free dropped or changed while stalled");
+
+  a_res_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_ready |=> res_valid && $stable(
+      res
+  ))
+  else tb_fail("result dropped or changed while stalled");
+
+  a_pay_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pay_valid && !pay_ready |=> pay_valid && $stable(
+      pay
+  ))
+  else tb_fail("payload beat dropped or changed while stalled");
+
+  // Test helpers
+  function automatic bit fits(string name);
+    return profiles.exists(name) && profiles[name].z <= MAX_Z;
+  endfunction
+
+  function automatic void set_backpressure(int unsigned percent);
+    p_disp = percent;
+    p_list_req = percent;
+    p_list = percent;
+    p_llr_req = percent;
+    p_rd = percent;
+    p_free = percent;
+    p_res = percent;
+    p_pay = percent;
+    list_delay_max = (percent == 100) ? 0 : 6;
+    rd_extra_max = (percent == 100) ? 0 : 5;
+  endfunction
+
+  function automatic bit profile_busy(int unsigned num);
+    foreach (pending[i]) if (pending[i].prof_num == num) return 1;
+    return profile_in_flight(num) || (fetch_active && fetch_num == num);
+  endfunction
+
+  // Load a profile under a number, as the profile unit would after a commit
+  task automatic load_profile(int unsigned num, string name, gen_t gen);
+    if (!fits(name)) $fatal(1, "profile %s does not fit MAX_Z %0d", name, MAX_Z);
+    while (profile_busy(num)) @(negedge clk);
+    table_prof[num] = profiles[name];
+    table_name[num] = name;
+    table_gen[num]  = gen;
+
+    // Pulse the invalidate that the profile unit sends on an accepted open
+    inval_profile   = profile_t'(num);
+    inval_valid     = 1'b1;
+    @(negedge clk);
+    inval_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    while (pending.size() != 0 || inflight.size() != 0) @(negedge clk);
+  endtask
+
+  task automatic set_settings(int unsigned limit, int unsigned norm);
+    wait_idle();
+    cfg.max_iter = IterW'(limit);
+    cfg.norm = NormW'(norm);
+  endtask
+
+  // Build a frame from a codeword read with random noise
+  task automatic make_frame(int unsigned num, int unsigned cw_index, int unsigned strobes,
+                            int unsigned error_permille, output tb_frame f);
+    f = new();
+    f.id = frame_count++;
+    f.prof_num = num;
+    f.prof_name = table_name[num];
+    f.prof = table_prof[num];
+    f.gen = table_gen[num];
+    f.cw_index = cw_index % codewords[f.prof_name].count;
+    f.strobes = strobes;
+    f.error_permille = error_permille;
+    f.page_type = $urandom_range(NumPageTypes - 1);
+    f.bucket = $urandom_range(3);
+    f.max_iter = int'(cfg.max_iter);
+    f.norm = int'(cfg.norm);
+    f.check_ref = check_ref_default;
+    codewords[f.prof_name].get(f.cw_index, f.codeword);
+    ref_soft_read(f.prof, f.codeword, strobes, error_permille, f.index);
+  endtask
+
+  function automatic bit ctx_pending(int unsigned c);
+    foreach (pending[i]) if (int'(pending[i].ctx) == c) return 1;
+    return 0;
+  endfunction
+
+  // Reserve slots and a context, fill the slots and queue the dispatch
+  task automatic queue_frame(tb_frame f);
+    int unsigned planes = f.strobes / 3 + 1;
+    int unsigned found;
+    int unsigned c;
+    int unsigned chosen[MaxReadSlots];
+    forever begin
+      int unsigned start = $urandom_range(PoolSlots - 1);
+      found = 0;
+      for (int unsigned i = 0; i < PoolSlots && found < planes; i++) begin
+        int unsigned s = (start + i) % PoolSlots;
+        if (slot_state[s] == SlotFree) chosen[found++] = s;
+      end
+      if (found == planes) break;
+      @(negedge clk);
+    end
+    do c = $urandom_range(NumCtx - 1); while (inflight.exists(c) || ctx_pending(c));
+    f.ctx = ctx_t'(c);
+
+    // Point an unused third slot outside the pool, so that a read of it fails
+    f.slot[2] = slot_t'($urandom_range(2 ** SlotW - 1, PoolSlots));
+    for (int unsigned b = 0; b < planes; b++) begin
+      int unsigned s = chosen[b];
+      ref_word_t beats[];
+      f.slot[b] = slot_t'(s);
+      slot_state[s] = SlotQueued;
+      slot_frame[s] = f;
+      slot_plane[s] = b;
+      ref_soft_planes(f.prof, f.index, b, beats);
+
+      // Fill the padding past N with noise that the decoder must ignore
+      for (int unsigned i = f.prof.n_bits(); i < beats.size() * BeatW; i++)
+      beats[i/BeatW][i%BeatW] = 1'($urandom);
+      slot_data[s] = beats;
+      slot_row_read[s] = new[beats.size()];
+    end
+    frame_by_id[f.id] = f;
+    pending.push_back(f);
+  endtask
+
+  task automatic send(int unsigned num, int unsigned cw_index, int unsigned strobes,
+                      int unsigned error_permille);
+    tb_frame f;
+    make_frame(num, cw_index, strobes, error_permille, f);
+    queue_frame(f);
+  endtask
+
+  // Wait until every queued frame has finished
+  task automatic drain(longint unsigned limit_cycles);
+    longint unsigned start = cycle;
+    while (pending.size() != 0 || inflight.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > limit_cycles) begin
+        tb_fail($sformatf(
+                "watchdog: %0d frames queued and %0d in flight after %0d cycles",
+                pending.size(),
+                inflight.size(),
+                limit_cycles
+                ));
+        foreach (inflight[c])
+        $display(
+            "  in flight: %s LLR %0d result %0d beats %0d frees %0d",
+            frame_text(
+                inflight[c]
+            ),
+            inflight[c].llr_taken,
+            inflight[c].result_seen,
+            inflight[c].beats_seen,
+            inflight[c].frees
+        );
+        finish_test();
+      end
+    end
+  endtask
+
+  // Check that nothing is left over once every frame has finished
+  task automatic check_quiet(int unsigned cycles);
+    int unsigned owned = 0;
+    bit active = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (res_valid || pay_valid || free_valid || list_req_valid || llr_req_valid || rd_req_valid)
+        active = 1;
+    end
+    tb_check(!active, "decoder outputs quiet with no frame in flight");
+    foreach (slot_state[s]) if (slot_state[s] != SlotFree) owned++;
+    tb_check(owned == 0, $sformatf("every dispatched slot freed once (%0d frees)", free_count));
+    tb_check(llr_wait.size() == 0, $sformatf("one LLR request per frame (%0d)", llr_count));
+  endtask
+
+  function automatic void finish_test();
+    int unsigned conv = 0;
+    int unsigned most = 0;
+    int unsigned iter_sum = 0;
+    foreach (finished[i]) begin
+      conv += finished[i].got.converged;
+      iter_sum += finished[i].got.iterations;
+      if (finished[i].got.iterations > most) most = finished[i].got.iterations;
+    end
+    $display("frames: %0d finished, %0d converged, %0d failed, %0d iterations at most, %0d in all",
+             finished.size(), conv, finished.size() - conv, most, iter_sum);
+    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
+    $finish;
+  endfunction
+
+  // Drop all frames and put the decoder in reset
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    if (trace) $display("[%0d] reset", cycle);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    pending.delete();
+    inflight.delete();
+    llr_wait.delete();
+    frame_by_id.delete();
+    foreach (slot_state[s]) slot_state[s] = SlotFree;
+    payload_open = 0;
+    flush = 1;
+  endtask
+
+  task automatic release_reset();
+    @(negedge clk);
+    if (trace) $display("[%0d] reset released", cycle);
+    rst_n = 1'b1;
+  endtask
+
+  // Profiles for this build
+  function automatic string big_name();
+    return (MAX_Z >= 256) ? "ent_z256" : "cli_z128";
+  endfunction
+
+  function automatic void usable(output string names[$]);
+    string all[$] = '{
+        "z32",
+        "z48",
+        "soft_dense_z32",
+        "soft_hazard_z64",
+        "soft_cli_z80",
+        "soft_cli_z96",
+        "soft_cli_z112",
+        "cli_z128",
+        "soft_hazard_z256",
+        "ent_z256"
+    };
+    names = {};
+    foreach (all[i]) if (fits(all[i])) names.push_back(all[i]);
+  endfunction
+
+  // Test cases
+  task automatic test_profiles();
+    string names[$];
+    usable(names);
+    foreach (names[i]) begin
+      load_profile(i, names[i], gen_t'(i + 1));
+      $display("[%0d] profile %s", cycle, names[i]);
+      for (int unsigned n = 0; n < 3; n++)
+      send(i, n, (n == 1) ? 3 : 7, (names[i] == "soft_dense_z32") ? n : 4 + 6 * n);
+      drain(2000000);
+    end
+    check_quiet(100);
+  endtask
+
+  task automatic test_mixed();
+    string names[$];
+    usable(names);
+    foreach (names[i]) load_profile(i, names[i], gen_t'(3 * i + 5));
+    for (int unsigned n = 0; n < 30; n++) begin
+      int unsigned num = (n % 2 == 0) ? names.size() - 1 : $urandom_range(names.size() - 2);
+      send(num, n, (n % 3 == 0) ? 3 : 7, 2 + $urandom_range(14));
+    end
+    drain(6000000);
+    check_quiet(100);
+  endtask
+
+  // Cross-check frames with the settings that the generator chose
+  task automatic test_xchk();
+    string names[$];
+    usable(names);
+    foreach (names[i]) begin
+      string file = names[i].substr(0, 4) == "soft_" ? names[i] : {"soft_", names[i]};
+      ref_soft_set set = ref_load_soft({cases_dir, "/", file, ".xchk.sfr"});
+      load_profile(0, names[i], gen_t'(20 + i));
+      $display("[%0d] cross-check frames of %s", cycle, names[i]);
+      foreach (set.frames[k]) begin
+        ref_soft_frame sf = set.frames[k];
+        tb_frame f;
+        set_settings(sf.max_iter, sf.norm);
+        make_frame(0, sf.cw_index, sf.strobes, 0, f);
+        ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+        llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+        queue_frame(f);
+        drain(4000000);
+        if (f.exp.converged != sf.exp_converged || f.exp.iterations != sf.exp_iterations)
+          tb_fail($sformatf("%s frame %0d: model and file disagree", names[i], k));
+      end
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
+  task automatic test_limits();
+    int unsigned limits[4] = '{0, 1, 255, 2};
+    load_profile(0, "z32", 8'd1);
+    load_profile(1, "soft_hazard_z64", 8'd2);
+    load_profile(2, "z48", 8'd3);
+    foreach (limits[i]) begin
+      set_settings(limits[i], DefaultNorm);
+      $display("[%0d] iteration limit %0d", cycle, limits[i]);
+      for (int unsigned n = 0; n < 9; n++) send(n % 3, n + i, 7, (n / 3) * 12);
+      drain(8000000);
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
+  task automatic test_fail();
+    load_profile(0, "z32", 8'd1);
+    load_profile(1, big_name(), 8'd2);
+    load_profile(2, "soft_cli_z96", 8'd3);
+    for (int unsigned n = 0; n < 9; n++) send(n % 3, n, (n % 2 == 1) ? 3 : 7, 250);
+    drain(8000000);
+    check_quiet(100);
+    foreach (finished[i])
+      if (finished[i].exp.converged)
+        tb_fail($sformatf("frame %0d converged where a failing frame was meant", finished[i].id));
+  endtask
+
+  task automatic test_wrong();
+    string names[$] = '{"z32"};
+    if (MAX_Z >= 256) names.push_back("ent_z256");
+    foreach (names[i]) begin
+      ref_soft_set set = ref_load_soft({cases_dir, "/soft_", names[i], "_wrong.sfr"});
+      load_profile(i, names[i], gen_t'(40 + i));
+      foreach (set.frames[k]) begin
+        ref_soft_frame sf = set.frames[k];
+        tb_frame f;
+        set_settings(sf.max_iter, sf.norm);
+        make_frame(i, sf.cw_index, sf.strobes, 0, f);
+        ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+        llr_table[key_int(ref_llr_key(profile_t'(i), f.page_type, f.bucket, f.strobes))] = sf.llr;
+        queue_frame(f);
+        drain(4000000);
+        tb_check(f.exp.converged && f.got.converged && f.pay_diff > 0 && !ref_payload_crc_ok(
+                 f.prof, f.exp.bits), $sformatf(
+                 "%s wrong frame %0d: reference and decoder call it decoded, payload %0d beats off the encoded one",
+                 names[i],
+                 k,
+                 f.pay_diff
+                 ));
+      end
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
+  task automatic test_strobes();
+    load_profile(0, "z48", 8'd9);
+    load_profile(1, "soft_cli_z80", 8'd10);
+    for (int unsigned n = 0; n < 16; n++) send(n % 2, n, (n % 4 < 2) ? 3 : 7, 4 + n);
+    drain(6000000);
+
+    // Rewrite the LLR sets while frames are in flight; each frame keeps
+    // the set it fetched
+    for (int unsigned n = 0; n < 16; n++) begin
+      send(n % 2, n, (n % 3 == 0) ? 3 : 7, 12);
+      repeat ($urandom_range(400)) @(negedge clk);
+      for (int unsigned k = 0; k < 4; k++) begin
+        llr_key_t key = ref_llr_key(
+            profile_t'(n % 2), $urandom_range(3), $urandom_range(3), (k % 2 == 1) ? 7 : 3
+        );
+        llr_set_t set;
+        foreach (set[i]) set[i] = llr_t'($urandom);
+        llr_table[key_int(key)] = set;
+      end
+    end
+    drain(6000000);
+    check_quiet(100);
+  endtask
+
+  task automatic test_norm();
+    int unsigned factors[6] = '{16, 0, 8, 11, 15, 12};
+    load_profile(0, "z32", 8'd1);
+    load_profile(1, "soft_cli_z112", 8'd2);
+    foreach (factors[i]) begin
+      set_settings(DefaultLimit, factors[i]);
+      $display("[%0d] normalization %0d / 16", cycle, factors[i]);
+      for (int unsigned n = 0; n < 6; n++) send(n % 2, n + i, (n % 3 == 0) ? 3 : 7, 6 + 3 * n);
+      drain(6000000);
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
+  task automatic test_reload();
+    gen_t gen_a = 8'd254;
+    load_profile(3, "z32", gen_a);
+    load_profile(4, "soft_hazard_z64", 8'd9);
+    load_profile(5, big_name(), 8'd100);
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned n = 0; n < 4; n++) begin
+        send(3, n + round, 7, 12);
+        send((n % 2 == 1) ? 4 : 5, n, 7, 8);
+      end
+
+      // Reload profile 3 with another matrix once its frames have finished
+      load_profile(3, (round % 2 == 0) ? "z48" : "z32", gen_a + gen_t'(round + 1));
+      for (int unsigned n = 0; n < 3; n++) send(3, n, 3, 12);
+      load_profile(5, (round % 2 == 0) ? "soft_cli_z96" : big_name(), 8'd101 + gen_t'(round));
+      for (int unsigned n = 0; n < 2; n++) send(5, n, 7, 10);
+      drain(8000000);
+    end
+
+    // Same number and generation, another matrix: only the invalidate can
+    // force the refetch
+    load_profile(3, "z32", 8'd50);
+    for (int unsigned n = 0; n < 3; n++) send(3, n, 7, 12);
+    drain(2000000);
+    load_profile(3, "soft_dense_z32", 8'd50);
+    for (int unsigned n = 0; n < 3; n++) send(3, n, 7, 12);
+    drain(4000000);
+
+    // Invalidate another profile while a frame starts
+    for (int unsigned k = 0; k < 8; k++) begin
+      load_profile(3, (k % 2 == 0) ? "z32" : "z48", 8'd60);
+      send(3, k, 7, 8);
+      drain(2000000);
+      send(4, k, 7, 8);
+      while (inflight.size() == 0) @(negedge clk);
+      repeat (k) @(negedge clk);
+      load_profile(3, (k % 2 == 0) ? "z48" : "z32", 8'd60);
+      drain(2000000);
+      send(3, k, 7, 8);
+      drain(2000000);
+    end
+    check_quiet(100);
+  endtask
+
+  task automatic test_reset();
+    for (int unsigned round = 0; round < 6; round++) begin
+      gen_t gen_small = gen_t'(10 + 2 * round);
+      gen_t gen_big = gen_t'(40 + 2 * round);
+      load_profile(0, (round % 2 == 1) ? "z48" : "z32", gen_small);
+      load_profile(1, big_name(), gen_big);
+      for (int unsigned n = 0; n < 4; n++) send(n % 2, n + round, 7, 10);
+
+      // Reset at a different point of the frames each round
+      repeat (20 + round * 700 + $urandom_range(400)) @(negedge clk);
+      apply_reset(1 + round % 3);
+
+      // Reuse the numbers and generations for other matrices, as a reset
+      // clears the profile unit too, and present a dispatch, an invalidate
+      // and free LLR and list ports in the first cycle after reset
+      load_profile(0, (round % 2 == 1) ? "z32" : "z48", gen_small);
+      load_profile(1, (round % 2 == 1) ? "soft_hazard_z64" : big_name(), gen_big);
+      p_disp = 100;
+      send(round % 2, round, 3, 8);
+      send(1 - round % 2, round + 1, 7, 8);
+      repeat (2) @(negedge clk);
+      fork
+        release_reset();
+        begin
+          @(negedge clk);
+          inval_profile = 2;
+          inval_valid   = 1'b1;
+          @(negedge clk);
+          inval_valid = 1'b0;
+        end
+      join
+      drain(4000000);
+      set_backpressure(70);
+    end
+    check_quiet(100);
+  endtask
+
+  task automatic test_random();
+    string names[$];
+    usable(names);
+    for (int unsigned num = 0; num < NumProfiles; num++)
+      load_profile(num, names[$urandom_range(names.size()-1)], gen_t'($urandom));
+    for (int unsigned batch = 0; batch < 8; batch++) begin
+      if (batch < 6) begin
+        set_backpressure(30 + 14 * batch);
+      end else begin
+        // Starve one side at a time
+        p_disp = 5 + $urandom_range(95);
+        p_list_req = 5 + $urandom_range(95);
+        p_list = 5 + $urandom_range(95);
+        p_llr_req = 5 + $urandom_range(95);
+        p_rd = 5 + $urandom_range(95);
+        p_free = 5 + $urandom_range(95);
+        p_res = 5 + $urandom_range(95);
+        p_pay = 5 + $urandom_range(95);
+        list_delay_max = $urandom_range(60);
+        rd_extra_max = $urandom_range(30);
+      end
+      for (int unsigned n = 0; n < 6; n++) begin
+        int unsigned num = $urandom_range(NumProfiles - 1);
+        send(num, $urandom, ($urandom_range(1) == 1) ? 7 : 3, $urandom_range(20));
+      end
+      if (batch % 2 == 1) begin
+        int unsigned num = $urandom_range(NumProfiles - 1);
+        load_profile(num, names[$urandom_range(names.size()-1)], table_gen[num] + 1);
+      end
+    end
+    drain(20000000);
+    check_quiet(100);
+  endtask
+
+  // Cycles per layered iteration on the enterprise profile, no backpressure
+  task automatic test_speed();
+    localparam int unsigned Frames = 8;
+    longint unsigned previous = 0;
+    longint unsigned busy = 0;
+    int unsigned iterations = 0;
+    int unsigned passes;
+    real per_iter;
+    if (LANES != 128 || MAX_Z != 256) begin
+      tb_fail("speed runs on the enterprise build only");
+      return;
+    end
+    set_backpressure(100);
+    load_profile(0, "ent_z256", 8'd77);
+    fetch_count = 0;
+    for (int unsigned n = 0; n < Frames; n++) send(0, n, 7, 8 + n);
+    drain(8000000);
+    foreach (finished[i]) begin
+      tb_frame f = finished[i];
+      longint unsigned start = (f.t_loaded > previous) ? f.t_loaded : previous;
+      int unsigned frame_iterations = f.exp.iterations;
+      if (f.t_result < start) begin
+        tb_fail($sformatf("frame %0d result at %0d before its start at %0d", f.id, f.t_result, start
+                ));
+        continue;
+      end
+      $display(
+          "SPEED frame %0d: %0d iterations, loaded at %0d, result at %0d, %0.1f cycles per iteration",
+          f.id, frame_iterations, f.t_loaded, f.t_result,
+          real'(f.t_result - start) / ((frame_iterations > 0) ? frame_iterations : 1));
+      if (frame_iterations > 0) begin
+        busy += f.t_result - start;
+        iterations += frame_iterations;
+      end
+      previous = f.t_result;
+    end
+    passes   = table_prof[0].entry_row.size() * ((256 + LANES - 1) / LANES);
+    per_iter = real'(busy) / ((iterations > 0) ? iterations : 1);
+    $display(
+        "SPEED ent_z256 LANES %0d: %0.1f cycles per layered iteration over %0d iterations, %0d word passes, %0.1f stall and overhead cycles per iteration, %0d list fetches",
+        LANES, per_iter, iterations, passes, per_iter - passes, fetch_count);
+    tb_check(iterations > 0 && per_iter <= SpeedLimit, $sformatf(
+             "%0.1f cycles per iteration within %0d", per_iter, SpeedLimit));
+    tb_check(fetch_count == 1, $sformatf("%0d circulant list fetches for one profile", fetch_count
+             ));
+    check_quiet(100);
+  endtask
+
+  // Decode a frame file and write one result line per frame
+  task automatic test_file();
+    string prof_name;
+    string frames_path;
+    string results_path;
+    int unsigned first;
+    int unsigned count;
+    ref_soft_set set;
+    int fd;
+    if (!$value$plusargs("profile=%s", prof_name)) prof_name = big_name();
+    if (!$value$plusargs("frames=%s", frames_path)) $fatal(1, "file mode needs +frames=");
+    if (!$value$plusargs("results=%s", results_path)) $fatal(1, "file mode needs +results=");
+    if (!$value$plusargs("first=%d", first)) first = 0;
+    if (!$value$plusargs("count=%d", count)) count = 1 << 30;
+    if (!profiles.exists(prof_name)) begin
+      profiles[prof_name]  = ref_load_profile({cases_dir, "/", prof_name, ".prof"});
+      codewords[prof_name] = ref_load_cw({cases_dir, "/", prof_name, ".cw"});
+    end
+    set = ref_load_soft(frames_path, first, count);
+    $display("[%0d] %0d frames from frame %0d of %s", cycle, set.frames.size(), first, frames_path);
+    $fflush();
+    fd = $fopen(results_path, "w");
+    if (fd == 0) $fatal(1, "cannot write %s", results_path);
+    $fdisplay(fd, "# frame cw converged iterations corrected weight payload_ok");
+    load_profile(0, prof_name, 8'd1);
+    foreach (set.frames[k]) begin
+      ref_soft_frame sf = set.frames[k];
+      tb_frame f;
+      if (cfg.max_iter != IterW'(sf.max_iter) || cfg.norm != NormW'(sf.norm))
+        set_settings(sf.max_iter, sf.norm);
+      make_frame(0, sf.cw_index, sf.strobes, 0, f);
+      f.page_type = 0;
+      f.bucket = 0;
+      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+      if (table_llr(ref_llr_key(0, 0, 0, sf.strobes)) != sf.llr) begin
+        wait_idle();
+        llr_table[key_int(ref_llr_key(0, 0, 0, sf.strobes))] = sf.llr;
+      end
+      queue_frame(f);
+      while (pending.size() + inflight.size() > 2) @(negedge clk);
+      if (k % 50 == 0) begin
+        $display("[%0d] frame %0d, %0d finished", cycle, first + k, finished.size());
+        $fflush();
+      end
+    end
+    drain(20000000);
+    foreach (finished[i]) begin
+      tb_frame f = finished[i];
+      $fdisplay(fd, "%0d %0d %0d %0d %0d %0d %0d", first + f.id, f.cw_index, f.got.converged,
+                f.got.iterations, f.got.corrected, f.got.final_weight,
+                f.got.converged && f.beats_seen == f.prof.payload_beats() && f.pay_diff == 0);
+    end
+    $fclose(fd);
+    tb_check(finished.size() > 0, $sformatf(
+             "%0d frames written to %s", finished.size(), results_path));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    automatic
+    string
+    names[$] = '{
+        "ent_z256",
+        "z32",
+        "z48",
+        "cli_z128",
+        "soft_dense_z32",
+        "soft_hazard_z64",
+        "soft_hazard_z256",
+        "soft_cli_z80",
+        "soft_cli_z96",
+        "soft_cli_z112"
+    };
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    frame_count = 0;
+    fetch_count = 0;
+    llr_count = 0;
+    free_count = 0;
+    flush = 0;
+    presenting = 0;
+    payload_open = 0;
+    disp_valid = 1'b0;
+    inval_valid = 1'b0;
+    inval_profile = '0;
+
+    // Give the reset a falling edge before the first clock edge
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+
+    // Keep the design's assertions off until the first clock edge in reset
+    // has passed, because a flop whose random initial value equals its
+    // reset value sees no reset edge before it
+    $assertoff(0, u_dut);
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        $asserton(0, u_dut);
+      end
+    join_none
+
+    cfg.max_iter = IterW'(DefaultLimit);
+    cfg.norm = NormW'(DefaultNorm);
+    foreach (slot_state[s]) slot_state[s] = SlotFree;
+    set_backpressure(70);
+    if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases";
+    if (!$value$plusargs("dump=%s", dump_dir)) dump_dir = "";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "profiles";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("llr_latency=%d", llr_latency)) llr_latency = 2;
+    trace = $test$plusargs("trace");
+    check_ref_default = !$test$plusargs("nocheck");
+    if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 40000000;
+    void'($urandom(seed));
+
+    // Load every profile that fits the build
+    if (test_name != "file") begin
+      foreach (names[i]) begin
+        automatic ref_profile p = ref_load_profile({cases_dir, "/", names[i], ".prof"});
+        if (p.z <= MAX_Z) begin
+          profiles[names[i]]  = p;
+          codewords[names[i]] = ref_load_cw({cases_dir, "/", names[i], ".cw"});
+        end
+      end
+    end
+    $display("test %s, LANES %0d, MAX_Z %0d, seed %0d, LLR latency %0d", test_name, LANES, MAX_Z,
+             seed, llr_latency);
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case (test_name)
+      "profiles": test_profiles();
+      "mixed": test_mixed();
+      "xchk": test_xchk();
+      "limits": test_limits();
+      "fail": test_fail();
+      "wrong": test_wrong();
+      "strobes": test_strobes();
+      "norm": test_norm();
+      "reload": test_reload();
+      "reset": test_reset();
+      "random": test_random();
+      "speed": test_speed();
+      "file": test_file();
+      default: tb_fail({"unknown test ", test_name});
+    endcase
+
+    tb_check(finished.size() > 0, $sformatf("%0d frames finished", finished.size()));
+    finish_test();
+  end
+
+endmodule
+
+`undef KS_SOFT_DUT
+
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on BLKSEQ */
