@@ -14,12 +14,44 @@ The top-level testbench (``dv/top``) drives the descriptor stream, APB and the
 flash data stream through bus-functional models, and takes completions, AXI4
 writes and flash requests with random backpressure. A channel sequencer model
 holds each read for a latency in the tR range and interleaves the beats of many
-reads. Behind it a NAND die model gives each bit a threshold voltage from
-per-state distributions with retention drift, and reads it at the thresholds
-moved by the request's offsets. The scoreboard predicts every completion field
-from what the channel returned and what the AXI slave answered, checks the
-written memory, and checks that every job completes exactly once and that no
-OK completion carries data whose CRC does not match.
+reads, hard and soft. Faults (error beat, short or long plane, stale or
+unexpected beat) and holds can be put on every read of a row, on its read
+number k, or on its first soft read.
+
+Behind the channel model sits the NAND die model. ``ks_nand_vt_pkg`` gives each
+cell a threshold voltage from per-state Gaussian distributions (TLC or QLC with
+a Gray code, state 0 erased), drawn from a hash of the die, row, codeword index
+and cell, so every read of a cell sees the same voltage. A die has a noise
+level and a common shift of its programmed states, and a block has a retention
+drift that moves each state down in proportion to its level. A read senses the
+cell at the page type's read levels moved by the request's offsets, and a soft
+read of S strobes senses it at offset + k x spacing for k from -(S - 1) / 2 to
+(S - 1) / 2, one plane per strobe, so the hard and soft reads of a page agree.
+``ks_nand_pkg`` holds the programmed pages and serves the channel model from
+the voltage model.
+
+The scoreboard holds the escalation rule of the specification. For each job it
+replays the rule over the reads that the channel returned, decoding each with
+the bit-exact hard and soft reference decoders, and checks every flash request
+(offsets, strobe count, spacing, plane length, sequence number, read budget)
+and every completion field. Where the outcome depends on timing that the ports
+do not show, the model keeps every reading that is still consistent with what
+it has seen and drops the others at each request and completion. These are
+the tracker answers (an update of another job may or may not have landed
+before a lookup), the settings taken by a decode or a decision near a register
+write, and a read that ends inside the read-timeout window. A tracker update
+leaves the sequencer before its job's finish, so the model takes it to have
+landed 32 cycles after the completion at the latest. A lookup may miss an entry
+that was written only when more than four keys of its set have been written
+since the last clear, because the order of the other set members' updates is
+not seen at the ports. A read that
+ends inside the window may log either its own cause or ``ErrReadTimeout``, and
+exactly one of them must be logged. The scoreboard also checks the written
+memory, that every job completes exactly once, that no OK completion carries
+data whose CRC does not match, and that no more than ``RECOVERY_PER_DIE`` host
+contexts of one die are in recovery at once. A job counts as in recovery from
+its second read request to the end of its last read, which is never longer than
+the block holds it, so the check cannot fail a correct design.
 
 ``dv/top/run.sh BUILD_DIR ent|cli`` runs them. Each test runs on both builds
 unless noted.
@@ -77,71 +109,47 @@ unless noted.
      - The completion port is held low until the block stops taking descriptors, then opened in short windows, and every completion arrives exactly once
    * - ``throughput``
      - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, about three iterations on average, with the channel latency in the tR range. Fails below 9 GB/s
+   * - ``timeout_window``
+     - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with exactly one matching log entry
+   * - ``rec_regs``
+     - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
+   * - ``recovery_bound``
+     - Jobs on dies with noise of 8 DAC steps and states shifted by 4, a hard decoder limited to two iterations, retry entries 7 to 10 steps from the optimum and a valley step of 2, so the valley lies two steps from the first read. Every job must complete OK within 12 reads of its own, at least three quarters by soft decode. Jobs of a key held past a tracker update make a history read at the offsets of a finished job of their key. Prints the largest read count
+   * - ``rec_steps``
+     - Retry, history, valley and soft decode each succeed for some jobs, and a later job of a key reads first at the tracker's offsets and completes OK at the first read
+   * - ``valley_edges``
+     - A valley walk that stops at each end of an offset range of [-8, 8], one that stops with one read left under a budget of 6, and a budget of 8 where the retry step stops after two reads
+   * - ``fairness``
+     - ``RECOVERY_PER_DIE`` = 1: one host context of a die in recovery at a time, failures of one die served in order, and two dies recovering at once
+   * - ``rec_flash_errors``
+     - An error beat on a retry read, an error beat, a short plane 1, a long plane 5 and a timeout on seven-strobe soft reads, and a short hard plane, each end FLASH_ERROR after all planes or the error beat. A short soft plane with every other context busy is followed by a job that takes the same context and completes by its own data
+   * - ``soft_settings``
+     - ``SOFT_READ`` changed from seven strobes to three and both LLR sets rewritten while six seven-strobe reads are held. The held reads are decoded as seven-strobe reads with the new seven-strobe set, and later jobs read three strobes
+   * - ``soft_interleave``
+     - Soft reads of one-, two- and three-beat planes (profiles ``z32_n8``, ``z32_n16`` and ``z32``) interleaved beat by beat at full channel rate, every soft decode matched bit for bit
+   * - ``soft_rate``
+     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Fails below 0.9
+   * - ``rec_stats``
+     - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
+   * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
+     - Stripe rebuild (``dv/top/tb_stripe_tests.svh``): odd and even widths, 31 and 32 members taking turns through the member contexts, a second failing member, the job's own read failing at the flash, a member that needs recovery, stripe jobs queued, a reload refused while stopped members hold the profile, reset while members read, stripes in random traffic, a member payload whose CRC fails, and ``RECOVERY_PER_DIE`` = 1 with a member on a full die
 
-Hard decoder testbench
-----------------------
+Stripe rebuild in the model
+---------------------------
 
-The hard decoder's testbench (``dv/hard_dec``) runs ``ks_hard_dec`` alone for
-256 and 128 lanes against models of the profile unit and staging, and compares
-every result field and payload beat with the bit-exact reference decoder.
+A job that names a stripe and fails every step, or meets a flash error or a
+timeout, is handed to the stripe model that the stripe tests install. It follows
+every read of a member context and decides the outcome of the rebuild, and the
+scoreboard builds the completion from it (step stripe, the job's own reads and
+the offsets of its last read, zero iterations, corrected bits and syndrome
+weight). Without that model a member read or a rebuilt job fails the test.
+Member read errors may be logged or not, because a member stopped after a
+failure may have its outstanding read end after the stop.
 
-.. list-table::
-   :header-rows: 1
+Statistics saturation
+---------------------
 
-   * - Case
-     - What it checks
-   * - ``clean``
-     - Frames with no errors converge with 0 iterations
-   * - ``correct``
-     - Frames with correctable errors
-   * - ``mixed``
-     - Z = 32 and Z = 256 frames back to back and interleaved
-   * - ``fail``
-     - Frames that reach the iteration limit
-   * - ``wrong``
-     - Error patterns that converge to a wrong codeword
-   * - ``reload``
-     - Profiles reloaded under the same number with another matrix, including the same load generation, so only the invalidate forces a refetch
-   * - ``settings``
-     - Iteration limits from 0 to 255 and several threshold sets
-   * - ``reset``
-     - Reset in the middle of a frame and a dispatch in the first cycle after it
-   * - ``random``
-     - Random profiles, errors and backpressure
-   * - ``sense``
-     - A corrupted staging row must be reported as a mismatch, so the checks can fail
-   * - ``throughput``
-     - Cycles per frame for Z = 256 and ``kb`` = 140 at about three iterations on average. Fails above 634
-
-Other suites
-------------
-
-``dv/lib/run.sh`` tests the library modules, and ``dv/regs/run.sh`` checks the
-C register header against the register file through APB on both builds.
-``dv/mutants/run.sh`` runs the mutant table.
-
-Cases for units not built yet
------------------------------
-
-These cases come from the design review and belong to units that come later.
-Each becomes a top-level test when its unit is built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Test to add
-   * - Stripe rebuild with the per-die recovery limit at its minimum and members on a die whose places are taken
-     - Every job completes, and no die's places deadlock
-   * - A flash error or read timeout on a job that names a stripe, on its first read and on a later recovery read
-     - The job is rebuilt from the other members, and FLASH_ERROR is reported only without a stripe
-   * - Soft read with a short plane 1 and its context reused at once
-     - The later planes are dropped, and the next job's soft read is not disturbed
-   * - A second failing stripe member followed by an OPEN of the profile
-     - The OPEN is refused until every member has drained
-   * - Strobe count and LLR entries changed while soft reads are in flight
-     - Each read is assembled and looked up with its own strobe count
-   * - Soft reads interleaved beat by beat with hard reads, and soft planes of one to three beats
-     - No strobe count is lost, and the input rate is measured under concurrent hard traffic
-   * - A codeword that needs every step except stripe rebuild, with the valley two or more steps away
-     - It finishes within 12 reads
+A counter would need 2^32 events to saturate, which no simulation reaches. The
+saturation rule is covered by reading the register file's counter logic against
+the specification's rule (a counter at its largest value stays there, and a
+clear in the same cycle wins), not by a test.

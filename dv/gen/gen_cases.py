@@ -312,6 +312,8 @@ def main():
         ("z48", 4, 22, 48, [3, 4, 3] * 6, 401, False, 32),
         ("dense_z32", 6, 14, 32, None, 501, True, 32),
         ("mixed_z64", 12, 48, 64, mixed, 601, False, 32),
+        ("z32_n8", 2, 8, 32, [2] * 6, 701, False, 32),
+        ("z32_n16", 4, 16, 32, [3, 4] * 6, 702, False, 32),
     ]
 
     rng_frames = np.random.default_rng(7)

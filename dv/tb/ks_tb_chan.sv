@@ -31,6 +31,10 @@ module ks_tb_chan
   bit hold_all = 0;
   fault_t faults[int];
   bit hold_rows[int];
+  int hold_reads[int];
+  bit hold_dies[int];
+  int row_reads[int];
+  int row_soft_reads[int];
 
   // Reads waiting for their latency and reads sending beats
   flash_read waiting[$];
@@ -51,11 +55,38 @@ module ks_tb_chan
     fd_tuser_o   = '0;
   end
 
-  function automatic void set_fault(int row, fault_e kind, int param = 0);
+  function automatic void set_fault(int row, fault_e kind, int param = 0, int on_read = AnyRead,
+                                    int plane = 0);
     fault_t f;
     f.kind = kind;
     f.param = param;
+    f.plane = plane;
+    f.on_read = on_read;
     faults[row] = f;
+  endfunction
+
+  function automatic void clear_fault(int row);
+    faults.delete(row);
+  endfunction
+
+  // Hold every read of a die until release_die
+  function automatic void hold_die(int die);
+    hold_dies[die] = 1;
+  endfunction
+
+  function automatic void release_die(int die);
+    hold_dies.delete(die);
+    foreach (waiting[i]) begin
+      if (int'(waiting[i].req.die) == die && waiting[i].held) begin
+        waiting[i].held = 0;
+        if (waiting[i].ready_cycle < cycle + 20) waiting[i].ready_cycle = cycle + 20;
+      end
+    end
+  endfunction
+
+  // Hold only read number on_read of a row (SoftRead for its first soft read)
+  function automatic void hold_read(int row, int on_read);
+    hold_reads[row] = on_read;
   endfunction
 
   function automatic void hold_row(int row);
@@ -76,6 +107,8 @@ module ks_tb_chan
   function automatic void release_all();
     hold_all = 0;
     hold_rows.delete();
+    hold_reads.delete();
+    hold_dies.delete();
     foreach (waiting[i]) begin
       if (waiting[i].held) begin
         waiting[i].held = 0;
@@ -105,41 +138,74 @@ module ks_tb_chan
     return n;
   endfunction
 
-  // Accept a read and prepare its planes
+  // Decide whether a per-read selector names this read
+  function automatic bit read_selected(int on_read, int index, int soft_index, int strobes);
+    if (on_read == AnyRead) return 1;
+    if (on_read == SoftRead) return strobes > 1 && soft_index == 0;
+    return on_read == index;
+  endfunction
+
+  // Accept a read and prepare its planes and beats
   function automatic void start_read(flash_req_t req);
     flash_read r;
     int media;
-    int beats_per_plane;
+    int beats;
+    int strobes;
+    int row;
+    int soft_index;
     r = new;
     r.id = next_id++;
     r.req = req;
     r.issue_cycle = cycle;
-    media = ks_nand_pkg::die_media[req.die] == ks_nand_pkg::MediaQlc ? 1 : 0;
+    row = int'(req.row);
+    strobes = req.strobes == 0 ? 1 : int'(req.strobes);
+    beats = req.plane_beats;
+    r.row_read = row_reads.exists(row) ? row_reads[row] : 0;
+    row_reads[row] = r.row_read + 1;
+    soft_index = row_soft_reads.exists(row) ? row_soft_reads[row] : 0;
+    if (strobes > 1) row_soft_reads[row] = soft_index + 1;
+    media = ks_nand_vt_pkg::die_media[req.die] == ks_nand_vt_pkg::MediaQlc ? 1 : 0;
     r.ready_cycle = cycle +
         longint'($urandom_range(int'(latency_max[media]), int'(latency_min[media])));
-    r.held = hold_all || hold_rows.exists(int'(req.row));
+    r.held = hold_all || hold_rows.exists(row) || hold_dies.exists(int'(req.die));
+    if (hold_reads.exists(
+            row
+        ) && read_selected(
+            hold_reads[row], r.row_read, soft_index, strobes
+        )) begin
+      r.held = 1;
+      hold_reads.delete(row);
+    end
     r.fault.kind = FaultNone;
     r.fault.param = 0;
-    if (faults.exists(int'(req.row))) r.fault = faults[int'(req.row)];
+    r.fault.plane = 0;
+    r.fault.on_read = AnyRead;
+    if (faults.exists(
+            row
+        ) && read_selected(
+            faults[row].on_read, r.row_read, soft_index, strobes
+        )) begin
+      r.fault = faults[row];
+    end
     r.sent = 0;
     r.outcome = ReadPending;
-    beats_per_plane = req.plane_beats;
-    for (int p = 0; p < int'(req.strobes); p++) begin
-      beat_t plane[$];
-      offsets_t offsets;
-      for (int k = 0; k < NumOffsets; k++) begin
-        offsets[k] = req.offsets[k] + OffsetW'((p - int'(req.strobes) / 2) * int'(req.spacing));
+    ks_nand_pkg::read_planes(req.die, req.row, req.cw_index, req.page_type, req.offsets, strobes,
+                             int'(req.spacing), beats, r.planes);
+
+    // Lay out the beats, with a wrong-length plane where the fault says
+    for (int p = 0; p < strobes; p++) begin
+      int length;
+      length = beats;
+      if (p == r.fault.plane && r.fault.kind == FaultShortPlane) length = r.fault.param + 1;
+      if (p == r.fault.plane && r.fault.kind == FaultLongPlane) length = beats + r.fault.param;
+      for (int b = 0; b < length; b++) begin
+        r.beat_data.push_back(b < beats ? r.planes[p*beats+b] : {8{$urandom()}});
+        r.beat_last.push_back(b == length - 1);
+        r.beat_plane.push_back(p);
       end
-      ks_nand_pkg::read_plane(req.die, req.row, req.cw_index, req.page_type, offsets,
-                              beats_per_plane, plane);
-      foreach (plane[b]) r.planes.push_back(plane[b]);
     end
-    case (r.fault.kind)
-      FaultErrorBeat: r.total = r.fault.param + 1;
-      FaultShortPlane: r.total = r.fault.param + 1;
-      FaultLongPlane: r.total = int'(req.strobes) * beats_per_plane + r.fault.param;
-      default: r.total = int'(req.strobes) * beats_per_plane;
-    endcase
+    r.total = r.beat_data.size();
+    if (r.fault.kind == FaultErrorBeat && r.fault.param + 1 < r.total) r.total = r.fault.param + 1;
     all_reads[r.id] = r;
     waiting.push_back(r);
     reads_issued++;
@@ -149,36 +215,22 @@ module ks_tb_chan
   // Build the next beat of a read
   function automatic beat_rec_t next_beat(flash_read r);
     beat_rec_t b;
-    int plane_beats;
     int k;
-    plane_beats = r.req.plane_beats;
     k = r.sent;
     b.user.read_tag = r.req.read_tag;
     b.user.error = 0;
-    b.last = 0;
+
     // An error beat ends the read whatever its last flag and plane index say
-    if (r.fault.kind == FaultErrorBeat && k == r.fault.param) begin
+    if (r.fault.kind == FaultErrorBeat && k == r.total - 1) begin
       b.data = {8{$urandom()}};
       b.user.error = 1;
       b.user.plane = PlaneIndexW'($urandom());
       b.last = 1'($urandom());
       return b;
     end
-    if (r.fault.kind == FaultLongPlane) begin
-      b.user.plane = 0;
-      b.data = k < r.planes.size() ? r.planes[k] : {8{$urandom()}};
-      b.last = k == r.total - 1;
-      return b;
-    end
-    if (r.fault.kind == FaultShortPlane) begin
-      b.user.plane = 0;
-      b.data = r.planes[k];
-      b.last = k == r.total - 1;
-      return b;
-    end
-    b.user.plane = PlaneIndexW'(k / plane_beats);
-    b.data = r.planes[k];
-    b.last = (k % plane_beats) == plane_beats - 1;
+    b.user.plane = PlaneIndexW'(r.beat_plane[k]);
+    b.data = r.beat_data[k];
+    b.last = r.beat_last[k];
     return b;
   endfunction
 

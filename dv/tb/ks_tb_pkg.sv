@@ -13,9 +13,17 @@ package ks_tb_pkg;
     FaultWrongPlane
   } fault_e;
 
+  // A fault hits read number on_read of its row (first read 0), every read when on_read is
+  // AnyRead, or the row's first soft read when it is SoftRead. A wrong-length fault hits plane
+  // 'plane' of that read.
+  localparam int AnyRead = -1;
+  localparam int SoftRead = -2;
+
   typedef struct {
     fault_e kind;
     int param;
+    int plane;
+    int on_read;
   } fault_t;
 
   // Outcome of a read at the channel
@@ -39,7 +47,11 @@ package ks_tb_pkg;
     int sent;
     int total;
     read_outcome_e outcome;
+    int row_read;
     beat_t planes[$];
+    beat_t beat_data[$];
+    bit beat_last[$];
+    int beat_plane[$];
   endclass
 
   longint unsigned cycle = 0;

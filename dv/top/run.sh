@@ -38,12 +38,33 @@ tests=(
   "random_mix 121"
   "release_race 122"
   "cpl_backpressure 123"
+  "timeout_window 124"
+  "rec_regs 140"
+  "recovery_bound 141"
+  "rec_steps 142"
+  "valley_edges 143"
+  "fairness 144"
+  "rec_flash_errors 145"
+  "soft_settings 146"
+  "soft_interleave 147"
+  "rec_stats 148"
+  "stripe_one 160"
+  "stripe_wide 161"
+  "stripe_two_fail 162"
+  "stripe_own_die 163"
+  "stripe_member_rec 164"
+  "stripe_queue 165"
+  "stripe_reload 166"
+  "stripe_reset 167"
+  "stripe_mix 168"
+  "stripe_member_crc 169"
+  "stripe_fairness 170"
 )
 
 case $build in
   ent)
     define=""
-    tests+=("throughput 131")
+    tests+=("throughput 131" "soft_rate 149")
     ;;
   cli) define="+define+KS_CLIENT" ;;
   *)
@@ -88,10 +109,10 @@ echo "== building tb_top for the $build build"
 start=$SECONDS
 (
   cd "$root" &&
-    verilator --binary --timing --assert --x-initial unique --x-assign unique -j 4 --timescale 1ps/1ps \
+    verilator --binary --timing --assert --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" --timescale 1ps/1ps \
       -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
       -f "$filelist" \
-      dv/ref/ks_ref_code_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
+      dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv \
       dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_axi_mem.sv \
       dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
       --top-module tb_top -Mdir "$build_dir/obj" -o tb_top

@@ -31,10 +31,10 @@ class top_tests extends top_env;
 
   static function void set_noise();
     for (int d = 0; d < GroupSize; d++) begin
-      ks_nand_pkg::die_sigma[DiesClean+d] = 2.5;
-      ks_nand_pkg::die_sigma[DiesMild+d]  = 5.0;
-      ks_nand_pkg::die_sigma[DiesNoisy+d] = 6.5;
-      ks_nand_pkg::die_sigma[DiesBad+d]   = 9.0;
+      ks_nand_vt_pkg::die_sigma[DiesClean+d] = 2.5;
+      ks_nand_vt_pkg::die_sigma[DiesMild+d]  = 5.0;
+      ks_nand_vt_pkg::die_sigma[DiesNoisy+d] = 6.5;
+      ks_nand_vt_pkg::die_sigma[DiesBad+d]   = 9.0;
     end
   endfunction
 
@@ -215,15 +215,15 @@ class top_tests extends top_env;
           12'h03C,
           12'h054,
           12'h068,
-          RegSoftCtrl,
+          12'h0CC,
           12'h09C,
-          12'h0A0,
+          12'h0B8,
           12'h0BC,
-          12'h0C0,
-          12'h100,
-          12'h17C,
+          12'h0D0,
+          12'h180,
+          12'h1FC,
           12'h208,
-          12'h300,
+          12'h318,
           12'hFFC
       };
       foreach (um[i]) begin
@@ -1109,6 +1109,9 @@ class top_tests extends top_env;
     start_block();
     reserve = NumSlots - 8 - 12;
     reg_write(RegSlotReserve, {7'b0, 9'd8, 7'b0, 9'(reserve)});
+
+    // Keep failed reads out of recovery, whose reads may use the reserve
+    reg_write(AddrReadBudget, 32'h1);
     u_chan.latency_min = '{800, 1200};
     u_chan.latency_max = '{1600, 2400};
     total = 2 * HostCtx + 16;
@@ -1130,6 +1133,7 @@ class top_tests extends top_env;
             ));
     wait_jobs(2_000_000);
     reg_write(RegSlotReserve, 32'h0008_0008);
+    reg_write(AddrReadBudget, 32'hC);
     check_idle("slot_pressure");
   endtask
 
@@ -1397,8 +1401,8 @@ class top_tests extends top_env;
       return;
     end
     for (int d = 0; d < NumDies; d++) begin
-      ks_nand_pkg::die_media[d] = ks_nand_pkg::MediaTlc;
-      ks_nand_pkg::die_sigma[d] = 5.25;
+      ks_nand_vt_pkg::die_media[d] = ks_nand_vt_pkg::MediaTlc;
+      ks_nand_vt_pkg::die_sigma[d] = 5.25;
     end
     u_cpl.ready_percent = 100;
     u_mem.aw_ready_percent = 100;

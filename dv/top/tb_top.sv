@@ -239,6 +239,9 @@ module tb_top;
   // Tell the model about every reset
   always @(negedge rst_n) on_reset();
 
+  longint unsigned reset_release_cycle = 0;
+  always @(posedge rst_n) reset_release_cycle = cycle;
+
   // Check ports stay quiet in reset and until the synchronizer releases
   int unsigned cycles_out_of_reset = 0;
   always @(posedge clk) begin
@@ -293,6 +296,16 @@ module tb_top;
       end
       freq_stalled <= freq_valid && !freq_ready;
       freq_held <= freq;
+    end
+  end
+
+  // Count soft-plane beats offered and taken at the flash data input
+  longint unsigned soft_beats_offered = 0;
+  longint unsigned soft_beats_taken = 0;
+  always @(posedge clk) begin
+    if (rst_n && fd_tvalid && !fd_tuser.error && fd_tuser.plane != 0) begin
+      soft_beats_offered++;
+      if (fd_tready) soft_beats_taken++;
     end
   end
 
@@ -688,6 +701,8 @@ module tb_top;
   end
 
   `include "tb_tests.svh"
+  `include "tb_rec_tests.svh"
+  `include "tb_stripe_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -739,6 +754,54 @@ module tb_top;
 
   `undef KS_TOP_TEST
 
+  `define KS_REC_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_known = 1; \
+      rec_tests::test_``name(); \
+      test_done = 1; \
+    end \
+  end
+
+  `KS_REC_TEST(rec_regs)
+  `KS_REC_TEST(recovery_bound)
+  `KS_REC_TEST(rec_steps)
+  `KS_REC_TEST(valley_edges)
+  `KS_REC_TEST(fairness)
+  `KS_REC_TEST(rec_flash_errors)
+  `KS_REC_TEST(soft_settings)
+  `KS_REC_TEST(soft_interleave)
+  `KS_REC_TEST(soft_rate)
+  `KS_REC_TEST(rec_stats)
+  `KS_REC_TEST(timeout_window)
+
+  `undef KS_REC_TEST
+
+  `define KS_STRIPE_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_known = 1; \
+      stripe_tests::test_``name(); \
+      test_done = 1; \
+    end \
+  end
+
+  `KS_STRIPE_TEST(stripe_one)
+  `KS_STRIPE_TEST(stripe_wide)
+  `KS_STRIPE_TEST(stripe_two_fail)
+  `KS_STRIPE_TEST(stripe_own_die)
+  `KS_STRIPE_TEST(stripe_member_rec)
+  `KS_STRIPE_TEST(stripe_queue)
+  `KS_STRIPE_TEST(stripe_reload)
+  `KS_STRIPE_TEST(stripe_reset)
+  `KS_STRIPE_TEST(stripe_mix)
+  `KS_STRIPE_TEST(stripe_member_crc)
+  `KS_STRIPE_TEST(stripe_fairness)
+
+  `undef KS_STRIPE_TEST
+
   initial begin
     int unsigned seed;
 
@@ -765,8 +828,9 @@ module tb_top;
     big_name   = BuildMaxZ >= 256 ? "ent_z256" : "cli_z128";
     small_name = "z32";
     ks_nand_pkg::init(3.0);
-    ks_nand_pkg::model_seed ^= longint'(seed) * 64'h9E37_79B9_7F4A_7C15;
-    for (int d = NumDies / 2; d < NumDies; d++) ks_nand_pkg::die_media[d] = ks_nand_pkg::MediaQlc;
+    ks_nand_vt_pkg::model_seed ^= longint'(seed) * 64'h9E37_79B9_7F4A_7C15;
+    for (int d = NumDies / 2; d < NumDies; d++)
+    ks_nand_vt_pkg::die_media[d] = ks_nand_vt_pkg::MediaQlc;
     set_build(NumDies, HostCtx, MemberCtx, NumSlots, BuildMaxZ);
     init();
     $display("test %s on the %s build, seed %0d", test_name, BuildName, seed);

@@ -1,0 +1,830 @@
+// Stripe rebuild tests
+
+class stripe_tests extends top_tests;
+
+  // How the job's own codeword fails
+  typedef enum int {
+    OwnGarbage,
+    OwnErrorBeat,
+    OwnShortPlane,
+    OwnTimeout,
+    OwnErased,
+    OwnClean
+  } own_fault_e;
+
+  // Rows far from the ones other tests hand out, one tracker group each
+  localparam int StripeRowBase = 24'h60_0000;
+
+  // Retry table that recovers a die shifted by ShiftedBy steps
+  localparam real ShiftedBy = 20.0;
+
+  static int next_stripe_row = 0;
+  static ks_ref_stripe_pkg::stripe_group small_groups[$];
+  static ks_ref_stripe_pkg::stripe_group big_groups[$];
+
+  static function string own_text(own_fault_e own);
+    case (own)
+      OwnGarbage: return "uncorrectable plane";
+      OwnErrorBeat: return "error beat";
+      OwnShortPlane: return "short plane";
+      OwnTimeout: return "read that never returns";
+      OwnErased: return "erased page";
+      default: return "clean read";
+    endcase
+  endfunction
+
+  static function void garbage_plane(ref_profile p, output beat_t plane[$]);
+    plane.delete();
+    for (int b = 0; b < int'(p.plane_beats()); b++) plane.push_back({8{$urandom()}});
+  endfunction
+
+  static function void erased_page(ref_profile p, output beat_t plane[$]);
+    plane.delete();
+    for (int b = 0; b < int'(p.plane_beats()); b++) plane.push_back('1);
+  endfunction
+
+  // Every die TLC and clean, so that a member reads as its test intends
+  static function void clean_dies();
+    for (int d = 0; d < int'(NumDies); d++) begin
+      ks_nand_vt_pkg::die_media[d] = ks_nand_vt_pkg::MediaTlc;
+      ks_nand_vt_pkg::die_sigma[d] = 2.5;
+      ks_nand_vt_pkg::die_shift[d] = 0.0;
+    end
+  endfunction
+
+  static function void shift_die(int die);
+    ks_nand_vt_pkg::die_shift[die] = ShiftedBy;
+    ks_nand_vt_pkg::die_sigma[die] = 3.0;
+  endfunction
+
+  // LLR sets of a profile for every page type and bucket
+  static task load_llr(input int number);
+    int seven[8] = '{15, 10, 6, 2, -2, -6, -10, -15};
+    int three[4] = '{15, 5, -5, -15};
+    for (int page = 0; page < int'(NumPageTypes); page++) begin
+      reg_write(AddrLlrAddr, 32'((number << 8) | (page << 6)));
+      for (int bucket = 0; bucket < 4; bucket++) begin
+        for (int i = 0; i < 8; i++) reg_write(AddrLlrData, i < 4 ? 32'(three[i]) & 32'h1F : 0);
+        for (int i = 0; i < 8; i++) reg_write(AddrLlrData, 32'(seven[i]) & 32'h1F);
+      end
+    end
+  endtask
+
+  // Settings shared by the stripe tests
+  static task configure(input int budget);
+    reg_write(AddrReadBudget, 32'(budget));
+    reg_write(AddrValleyCtrl, {15'b0, 1'b0, 8'd4, 4'b0, 4'd8});
+    for (int page = 0; page < 3; page++) begin
+      reg_write(AddrRetryTable + 12'(4 * (8 * page)), {4{8'(-int'(ShiftedBy))}});
+      reg_write(AddrRetryTable + 12'(4 * (8 * page + 1)), {4{8'(int'(ShiftedBy))}});
+    end
+    load_llr(0);
+    load_llr(1);
+  endtask
+
+  // Bring the block up with the stripe model installed
+  static task start_stripe(input int budget = 4);
+    ks_ref_stripe_pkg::install();
+    clean_dies();
+    start_block();
+    configure(budget);
+    u_chan.latency_min = '{200, 400};
+    u_chan.latency_max = '{600, 900};
+    if (small_groups.size() == 0) begin
+      ks_ref_stripe_pkg::load_groups(cases_dir, "z32", get_profile("z32"), small_groups);
+      ks_ref_stripe_pkg::load_groups(cases_dir, big_name, get_profile(big_name), big_groups);
+      ks_ref_stripe_pkg::check_groups(small_groups, "stripe_z32");
+      ks_ref_stripe_pkg::check_groups(big_groups, {"stripe_", big_name});
+    end
+  endtask
+
+  // Index of the n-th group of a width
+  static function int group_of(bit big, int width, int nth = 0);
+    int seen = 0;
+    if (big) begin
+      foreach (big_groups[g]) begin
+        if (big_groups[g].width == width) begin
+          if (seen == nth) return g;
+          seen++;
+        end
+      end
+    end else begin
+      foreach (small_groups[g]) begin
+        if (small_groups[g].width == width) begin
+          if (seen == nth) return g;
+          seen++;
+        end
+      end
+    end
+    $fatal(1, "no stripe group %0d of width %0d", nth, width);
+    return -1;
+  endfunction
+
+  // Program every member of a group, make the job's own codeword fail and queue the job
+  static function desc_t submit_stripe(bit big, int group, int index, int first_die,
+                                       own_fault_e own, int bad_member = -1, bit push = 1);
+    ks_ref_stripe_pkg::stripe_group g;
+    desc_t d;
+    ref_word_t cw[];
+    beat_t plane[$];
+    int row;
+    g   = big ? big_groups[group] : small_groups[group];
+    row = StripeRowBase + 8 * next_stripe_row;
+    next_stripe_row++;
+    d = '0;
+    d.tag = TagW'(next_tag);
+    next_tag = (next_tag + 1) % 65536;
+    d.die = DieW'(first_die + index);
+    d.row = RowAddrW'(row);
+    d.cw_index = CwIndexW'($urandom_range(3));
+    d.page_type = PageTypeW'($urandom_range(2));
+    d.profile = big ? ProfileW'(0) : ProfileW'(1);
+    d.dest = alloc_dest(g.profile.payload_bytes());
+    d.bucket = BucketW'($urandom_range(3));
+    d.offsets = small_offsets();
+    d.stripe_width = StripeWidthW'(g.width);
+    d.member_index = MemberW'(index);
+    d.stripe_first_die = DieW'(first_die);
+
+    // Program the members on their dies
+    for (int k = 0; k < int'(g.width); k++) begin
+      g.member(k, cw);
+      plane.delete();
+      foreach (cw[b]) plane.push_back(cw[b]);
+      ks_nand_pkg::erase_wordline(first_die + k, row, d.cw_index);
+      ks_nand_pkg::program_page(first_die + k, row, d.cw_index, d.page_type, plane, 0);
+    end
+    if (bad_member >= 0) begin
+      garbage_plane(g.profile, plane);
+      ks_nand_pkg::force_plane(first_die + bad_member, row, d.cw_index, d.page_type, plane);
+    end
+
+    // Spoil the job's own read; a fault on read 0 of the row hits only the job's first read
+    case (own)
+      OwnGarbage: begin
+        garbage_plane(g.profile, plane);
+        ks_nand_pkg::force_plane(d.die, row, d.cw_index, d.page_type, plane);
+      end
+      OwnErrorBeat: u_chan.set_fault(row, FaultErrorBeat, 0, 0);
+      OwnShortPlane: u_chan.set_fault(row, FaultShortPlane, 0, 0, 0);
+      OwnTimeout: u_chan.hold_read(row, 0);
+      OwnErased: begin
+        erased_page(g.profile, plane);
+        ks_nand_pkg::force_plane(d.die, row, d.cw_index, d.page_type, plane);
+      end
+      default: ;
+    endcase
+    g.member(index, cw);
+    void'(add_job(d, cw));
+    note($sformatf(
+         "stripe: tag 0x%04x width %0d index %0d first die %0d row 0x%06x, own codeword: %s%s",
+         d.tag,
+         g.width,
+         index,
+         first_die,
+         row,
+         own_text(
+             own
+         ),
+         bad_member >= 0 ? $sformatf(
+             ", member %0d unreadable", bad_member
+         ) : ""
+         ));
+    if (push) u_desc.push(d);
+    return d;
+  endfunction
+
+  static function bit done(desc_t d);
+    return jobs[int'(d.tag)].completed || jobs[int'(d.tag)].dropped;
+  endfunction
+
+  static task wait_done(input desc_t d, input longint unsigned limit = 400_000);
+    longint unsigned start;
+    start = cycle;
+    while (!done(
+        d
+    )) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("tag 0x%04x not completed after %0d cycles", d.tag, limit));
+        break;
+      end
+    end
+  endtask
+
+  // Check one job's completion status and step
+  static function void expect_cpl(desc_t d, status_e status, step_e step);
+    ref_job j;
+    j = jobs[int'(d.tag)];
+    if (!j.completed) begin
+      fail($sformatf("tag 0x%04x has not completed", d.tag));
+    end else if (j.cpl.status != status || j.cpl.step != step) begin
+      fail($sformatf(
+           "tag 0x%04x completed with status %0d step %0d, expected status %0d step %0d",
+           d.tag,
+           j.cpl.status,
+           j.cpl.step,
+           status,
+           step
+           ));
+    end
+  endfunction
+
+  static function ks_ref_stripe_pkg::stripe_run run_of(desc_t d);
+    if (!ks_ref_stripe_pkg::runs.exists(int'(d.tag))) return null;
+    return ks_ref_stripe_pkg::runs[int'(d.tag)];
+  endfunction
+
+  static function int members_read_of(desc_t d);
+    ks_ref_stripe_pkg::stripe_run run;
+    run = run_of(d);
+    return run == null ? 0 : run.members.size();
+  endfunction
+
+  static function bit members_busy(desc_t d);
+    ks_ref_stripe_pkg::stripe_run run;
+    run = run_of(d);
+    if (run == null) return 0;
+    foreach (run.members[k]) if (ks_ref_stripe_pkg::read_outstanding(run.members[k])) return 1;
+    return 0;
+  endfunction
+
+  // Print when each member of a stripe read and how it ended
+  static function void show_run(desc_t d);
+    ks_ref_stripe_pkg::stripe_run run;
+    run = run_of(d);
+    if (run == null) return;
+    foreach (run.members[k]) begin
+      ks_ref_stripe_pkg::member_run m;
+      m = run.members[k];
+      note($sformatf(
+           "  member %0d ctx %0d: %0d reads from cycle %0d to %0d, %s",
+           k,
+           m.ctx,
+           m.job.reads.size(),
+           m.first_issue,
+           m.last_end,
+           m.finished ? $sformatf(
+               "ended with status %0d", m.status
+           ) : "stopped or running"
+           ));
+    end
+  endfunction
+
+  // Count members whose first read came well after the stripe job completed
+  static function int late_members(desc_t d, longint unsigned slack);
+    ks_ref_stripe_pkg::stripe_run run;
+    int n = 0;
+    run = run_of(d);
+    if (run == null || !jobs[int'(d.tag)].completed) return 0;
+    foreach (run.members[k]) begin
+      if (run.members[k].first_issue > jobs[int'(d.tag)].cpl_cycle + slack) n++;
+    end
+    return n;
+  endfunction
+
+  // Read the statistics counters and compare them with the models' counts
+  static task check_stripe_stats(input string what);
+    note($sformatf("%s: checking the statistics counters", what));
+    repeat (50) @(posedge clk);
+    for (int s = 0; s < 6; s++) begin
+      reg_expect(AddrStatCplBase + 12'(4 * s), 32'(stat_cpl[s]), '1, $sformatf("STAT_CPL %0d", s));
+    end
+    for (int k = 0; k < 7; k++) begin
+      reg_expect(AddrStatStepBase + 12'(4 * k), 32'(stat_step[k]), '1, $sformatf("STAT_STEP %0d", k
+                 ));
+    end
+    reg_expect(AddrStatReads, 32'(stat_reads), '1, "STAT_READS");
+    reg_expect(AddrStatSoftReads, 32'(stat_soft_reads), '1, "STAT_SOFT_READS");
+    reg_expect(AddrStatRebuilds, 32'(ks_ref_stripe_pkg::stat_rebuilds), '1, "STAT_REBUILDS");
+    reg_expect(AddrStatTimeouts, 32'(stat_timeouts), '1, "STAT_TIMEOUTS");
+
+    // Stopped members make an unknown number of decodes and lookups
+    if (!ks_ref_stripe_pkg::stats_exact) begin
+      note($sformatf("%s: decode sums and lookups not compared after a failed stripe", what));
+    end else begin
+      logic [31:0] hits;
+      logic [31:0] misses;
+      reg_expect(AddrStatHardIter, 32'(stat_hard_iter), '1, "STAT_HARD_ITER");
+      reg_expect(AddrStatHardCorr, 32'(stat_hard_corr), '1, "STAT_HARD_CORR");
+      reg_expect(AddrStatSoftIter, 32'(stat_soft_iter), '1, "STAT_SOFT_ITER");
+      reg_expect(AddrStatSoftCorr, 32'(stat_soft_corr), '1, "STAT_SOFT_CORR");
+      reg_read(AddrStatTrackerHits, hits);
+      reg_read(AddrStatTrackerMisses, misses);
+      if (longint'(hits) < stat_hits_min || longint'(hits) > stat_hits_max) begin
+        fail($sformatf(
+             "stat: STAT_TRACKER_HITS %0d outside [%0d, %0d]", hits, stat_hits_min, stat_hits_max));
+      end
+      if (longint'(hits) + longint'(misses) != stat_lookups) begin
+        fail($sformatf(
+             "stat: %0d tracker hits and %0d misses for %0d lookups", hits, misses, stat_lookups));
+      end
+    end
+  endtask
+
+  static task finish_stripe(input string what);
+    wait_jobs(600_000, what);
+
+    // Let stopped members drain before looking for reads left open
+    wait_channel_idle();
+    ks_ref_stripe_pkg::check_members_idle(what);
+    check_stripe_stats(what);
+    check_idle(what);
+    note($sformatf(
+         "%s: %0d member reads, %0d rebuilds, %0d stripes failed",
+         what,
+         ks_ref_stripe_pkg::members_read,
+         ks_ref_stripe_pkg::stat_rebuilds,
+         ks_ref_stripe_pkg::stripes_failed
+         ));
+  endtask
+
+  // One failing codeword rebuilt from stripes of odd and even widths
+  static task test_stripe_one();
+    desc_t d[$];
+    int widths[4] = '{2, 3, 4, 5};
+    start_stripe(4);
+    foreach (widths[w]) begin
+      int g;
+      g = group_of(0, widths[w]);
+      d.push_back(submit_stripe(0, g, (w * 3) % widths[w], 2 * w, OwnGarbage));
+    end
+    d.push_back(submit_stripe(1, group_of(1, 3), 1, 9, OwnGarbage));
+    d.push_back(submit_stripe(1, group_of(1, 4), 3, 12, OwnGarbage));
+    d.push_back(submit_stripe(1, group_of(1, 2), 0, 17, OwnErrorBeat));
+    wait_jobs(600_000, "stripe_one");
+    foreach (d[i]) expect_cpl(d[i], StatusOk, StepStripe);
+    finish_stripe("stripe_one");
+  endtask
+
+  // Stripes of 31 and 32 members take turns through the member contexts
+  static task test_stripe_wide();
+    desc_t a, b;
+    bit seen_ctx[int];
+    start_stripe(4);
+    a = submit_stripe(0, group_of(0, 32), 5, 0, OwnErrorBeat);
+    b = submit_stripe(0, group_of(0, 31), 30, 1, OwnGarbage);
+    wait_jobs(900_000, "stripe_wide");
+    expect_cpl(a, StatusOk, StepStripe);
+    expect_cpl(b, StatusOk, StepStripe);
+    require(members_read_of(a) == 31 && members_read_of(b) == 30,
+            "every member of both stripes read");
+    foreach (ks_ref_stripe_pkg::runs[t]) begin
+      foreach (ks_ref_stripe_pkg::runs[t].members[k]) begin
+        seen_ctx[ks_ref_stripe_pkg::runs[t].members[k].ctx] = 1;
+      end
+    end
+    note($sformatf(
+         "stripe_wide: members used %0d of %0d member contexts", seen_ctx.size(), MemberCtx));
+    require(seen_ctx.size() == MemberCtx, "every member context used");
+    finish_stripe("stripe_wide");
+  endtask
+
+  // A second failing member ends the job at once, and the next stripe is served after the drain
+  static task test_stripe_two_fail();
+    desc_t a, b, c, erased, flash;
+    beat_t plane[$];
+    start_stripe(1);
+    a = submit_stripe(0, group_of(0, 32), 3, 0, OwnErrorBeat, 0);
+    b = submit_stripe(0, group_of(0, 5), 2, 1, OwnErrorBeat);
+    c = submit_stripe(0, group_of(0, 4), 0, 5, OwnGarbage, 2);
+    wait_done(a);
+    note($sformatf("stripe_two_fail: first stripe ended with %0d members read", members_read_of(a)
+         ));
+    show_run(a);
+    require(members_read_of(a) < 31, "member requests stop after the failure");
+    wait_jobs(600_000, "stripe_two_fail");
+    if (late_members(a, 300) > 0) begin
+      fail($sformatf(
+           "stripe_two_fail: %0d members first read more than 300 cycles after the failure",
+           late_members(
+               a, 300
+           )
+           ));
+    end
+    expect_cpl(a, StatusUncorrectable, StepStripe);
+    expect_cpl(b, StatusOk, StepStripe);
+    expect_cpl(c, StatusUncorrectable, StepStripe);
+    require(jobs[int'(a.tag)].cpl.reads == 1, "failed stripe job reports its own read only");
+
+    // A member that ends ERASED or FLASH_ERROR fails the stripe as well
+    erased = submit_stripe(0, group_of(0, 3, 2), 0, 20, OwnErrorBeat, -1, 0);
+    erased_page(get_profile("z32"), plane);
+    ks_nand_pkg::force_plane(22, int'(erased.row), erased.cw_index, erased.page_type, plane);
+    u_desc.push(erased);
+    flash = submit_stripe(0, group_of(0, 4, 3), 0, 24, OwnGarbage, -1, 0);
+    u_chan.set_fault(int'(flash.row), FaultErrorBeat, 0, 1);
+    u_desc.push(flash);
+    wait_jobs(600_000, "stripe_two_fail members ending ERASED and FLASH_ERROR");
+    expect_cpl(erased, StatusUncorrectable, StepStripe);
+    expect_cpl(flash, StatusUncorrectable, StepStripe);
+    finish_stripe("stripe_two_fail");
+  endtask
+
+  // The job's own read fails at the flash and goes to rebuild, not FLASH_ERROR
+  static task test_stripe_own_die();
+    desc_t d[$];
+    desc_t timed, clean, spoilt, blank;
+    start_stripe(12);
+    reg_write(AddrReadTimeout, 32'd1);
+    spoilt = submit_stripe(0, group_of(0, 4, 1), 2, 24, OwnErrorBeat);
+    u_mem.add_error_range(spoilt.dest, spoilt.dest + 32, 2'b10);
+    d.push_back(submit_stripe(0, group_of(0, 4), 1, 2, OwnErrorBeat));
+    d.push_back(submit_stripe(0, group_of(0, 3), 2, 7, OwnShortPlane));
+    timed = submit_stripe(0, group_of(0, 5), 4, 11, OwnTimeout);
+    d.push_back(timed);
+    d.push_back(submit_stripe(0, group_of(0, 2), 1, 17, OwnGarbage));
+    clean = submit_stripe(0, group_of(0, 6), 0, 20, OwnClean);
+    blank = submit_stripe(0, group_of(0, 5, 1), 1, 26, OwnErased);
+    wait_done(timed, 600_000);
+
+    // Let the abandoned read end, so that its context is freed
+    u_chan.release_row(int'(timed.row));
+    wait_jobs(600_000, "stripe_own_die");
+    wait_channel_idle();
+    foreach (d[i]) expect_cpl(d[i], StatusOk, StepStripe);
+    expect_cpl(clean, StatusOk, StepFirstRead);
+    expect_cpl(spoilt, StatusWriteError, StepStripe);
+    u_mem.clear_errors();
+    require(members_read_of(clean) == 0, "no member read for a job that decodes");
+    expect_cpl(blank, StatusErased, StepFirstRead);
+    require(members_read_of(blank) == 0, "no member read for an erased page");
+    require(stat_timeouts == 1, "one read timeout");
+    finish_stripe("stripe_own_die");
+  endtask
+
+  // A member that needs a retry read of its own
+  static task test_stripe_member_rec();
+    desc_t a, b, host;
+    ks_ref_stripe_pkg::stripe_run run;
+    start_stripe(12);
+    shift_die(6);
+    a = submit_stripe(0, group_of(0, 4), 0, 4, OwnErrorBeat);
+    b = submit_stripe(0, group_of(0, 6), 5, 2, OwnGarbage);
+    host = submit(1, "z32", 3, 6);
+    wait_jobs(600_000, "stripe_member_rec");
+    expect_cpl(a, StatusOk, StepStripe);
+    expect_cpl(b, StatusOk, StepStripe);
+    expect_cpl(host, StatusOk, StepRetry);
+    run = run_of(a);
+    if (run != null && run.members.exists(2)) begin
+      note($sformatf(
+           "stripe_member_rec: member on the shifted die made %0d reads",
+           run.members[2].job.reads.size()
+           ));
+      require(run.members[2].job.reads.size() >= 2, "member recovered by its own retry read");
+    end else begin
+      fail("stripe_member_rec: member 2 of the first stripe was never read");
+    end
+    finish_stripe("stripe_member_rec");
+  endtask
+
+  // Stripe jobs that reach rebuild while another runs are served in order
+  static task test_stripe_queue();
+    desc_t a, b, c;
+    longint unsigned start;
+    start_stripe(4);
+    a = submit_stripe(0, group_of(0, 16), 7, 0, OwnErrorBeat);
+    start = cycle;
+    while (ks_ref_stripe_pkg::run_order.size() == 0 && cycle - start < 100_000) @(posedge clk);
+    b = submit_stripe(0, group_of(0, 4, 1), 3, 20, OwnErrorBeat);
+    c = submit_stripe(0, group_of(0, 3, 1), 0, 24, OwnGarbage);
+    wait_jobs(600_000, "stripe_queue");
+    expect_cpl(a, StatusOk, StepStripe);
+    expect_cpl(b, StatusOk, StepStripe);
+    expect_cpl(c, StatusOk, StepStripe);
+    require(jobs[int'(b.tag)].reads[0].r.end_cycle < jobs[int'(a.tag)].cpl_cycle,
+            "second stripe job waited behind the first");
+    if (ks_ref_stripe_pkg::run_order.size() != 3) begin
+      fail($sformatf(
+           "stripe_queue: %0d stripes served, expected 3", ks_ref_stripe_pkg::run_order.size()));
+    end else begin
+      int served[3];
+      foreach (served[i]) served[i] = int'(ks_ref_stripe_pkg::run_order[i].host.desc.tag);
+      if (served[0] != int'(a.tag) || served[1] != int'(b.tag) || served[2] != int'(c.tag)) begin
+        fail($sformatf(
+             "stripe_queue: served 0x%04x 0x%04x 0x%04x, expected 0x%04x 0x%04x 0x%04x",
+             served[0],
+             served[1],
+             served[2],
+             a.tag,
+             b.tag,
+             c.tag
+             ));
+      end
+    end
+    finish_stripe("stripe_queue");
+  endtask
+
+  // An open of the profile is refused while stopped members still hold it
+  static task test_stripe_reload();
+    desc_t a, b;
+    ref_profile p;
+    int refused;
+    bit opened;
+    longint unsigned start;
+    start_stripe(1);
+    p = get_profile("z32");
+
+    // Members 2 and 3 read slowly, so that they are still running when member 1 fails
+    ks_nand_vt_pkg::die_media[6] = ks_nand_vt_pkg::MediaQlc;
+    ks_nand_vt_pkg::die_media[7] = ks_nand_vt_pkg::MediaQlc;
+    u_chan.latency_min[1] = 15_000;
+    u_chan.latency_max[1] = 16_000;
+    a = submit_stripe(0, group_of(0, 4, 2), 0, 4, OwnGarbage, 1);
+    wait_done(a);
+    expect_cpl(a, StatusUncorrectable, StepStripe);
+    note($sformatf("stripe_reload: stripe failed, member reads outstanding %0d", members_busy(a)));
+
+    // Try the open until it is accepted
+    refused = 0;
+    opened  = 0;
+    start   = cycle;
+    while (!opened && cycle - start < 100_000) begin
+      logic [31:0] rdata;
+      bit slverr;
+      reg_write(RegProfGeom, geom_word(p.mb, p.nb, p.z));
+      apb_op(1, RegProfCmd, prof_cmd(1, CmdOpen), rdata, slverr);
+      if (slverr) begin
+        expect_log(ErrProfileBusy, 24'd1);
+        if (refused == 0) begin
+          reg_expect(RegProfValid, 32'h0002_0000, 32'h0002_0000,
+                     "PROF_VALID use bit while refused");
+        end
+        refused++;
+        repeat (500) @(posedge clk);
+      end else begin
+        opened = 1;
+        on_prof_open(1);
+        if (members_busy(a)) fail("stripe_reload: open accepted while a member still reads");
+      end
+    end
+    note($sformatf("stripe_reload: open refused %0d times before it was accepted", refused));
+    require(opened, "open accepted once the members have drained");
+    require(refused > 0, "open refused while members held the profile");
+
+    // Finish the reload and use the profile again
+    if (opened) begin
+      foreach (p.entry_row[e]) begin
+        reg_write(RegProfEntry, entry_word(p.entry_row[e], p.entry_col[e], p.entry_shift[e]));
+      end
+      reg_write(RegProfCmd, prof_cmd(1, CmdCommit));
+      on_prof_commit(1, p);
+    end
+    u_chan.latency_min[1] = 400;
+    u_chan.latency_max[1] = 900;
+    b = submit_stripe(0, group_of(0, 5, 2), 3, 8, OwnErrorBeat);
+    wait_jobs(600_000, "stripe_reload");
+    expect_cpl(b, StatusOk, StepStripe);
+    finish_stripe("stripe_reload");
+  endtask
+
+  // Reset while members read, then a descriptor and an access in the first cycle after it
+  static task test_stripe_reset();
+    desc_t a, b;
+    longint unsigned start;
+    start_stripe(4);
+    a = submit_stripe(0, group_of(0, 16, 0), 2, 3, OwnErrorBeat);
+    start = cycle;
+    while (!(members_read_of(
+        a
+    ) > 4 && members_busy(
+        a
+    )) && cycle - start < 200_000) begin
+      @(posedge clk);
+    end
+    note($sformatf(
+         "stripe_reset: reset with %0d members read and %0d reads in flight",
+         members_read_of(
+             a
+         ),
+         u_chan.in_flight()
+         ));
+    require(members_busy(a), "member reads in flight at the reset");
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(negedge clk);
+    u_apb.idle_max = 0;
+    u_desc.gap_percent = 0;
+    b = submit_stripe(0, group_of(0, 3, 2), 1, 10, OwnErrorBeat);
+    begin
+      apb_cmd_t cmd;
+      int unsigned id;
+      cmd.write = 0;
+      cmd.addr = RegId;
+      cmd.data = '0;
+      id = apb_issued++;
+      apb_queue.push_back(cmd);
+      @(negedge clk);
+      rst_n = 1;
+      wait (apb_done > id);
+      if (apb_slverr || apb_rdata !== 32'h4B53_4C44) begin
+        fail($sformatf("reset: first access read 0x%08x (slverr %0d)", apb_rdata, apb_slverr));
+      end
+    end
+    u_apb.idle_max = 3;
+    u_desc.gap_percent = 20;
+    wait_jobs(20_000, "after reset");
+    expect_cpl(b, StatusDescError, StepNone);
+    check_idle("after reset");
+
+    // A stripe after the reset is rebuilt as usual
+    load_profile(0, get_profile(big_name));
+    load_profile(1, get_profile("z32"));
+    configure(4);
+    b = submit_stripe(0, group_of(0, 16, 0), 9, 3, OwnGarbage);
+    wait_jobs(600_000, "stripe_reset");
+    expect_cpl(b, StatusOk, StepStripe);
+    finish_stripe("stripe_reset");
+  endtask
+
+  // Stripe jobs inside random traffic
+  static task test_stripe_mix();
+    desc_t stripes[$];
+    int from;
+    start_stripe(6);
+    set_noise();
+    log_drain_on = 1;
+    from = first_tag();
+    for (int i = 0; i < 48; i++) begin
+      if (i % 8 == 3) begin
+        int width, index, first;
+        own_fault_e own;
+        bit big;
+        big   = i == 19;
+        width = big ? 3 : $urandom_range(6, 3);
+        index = $urandom_range(width - 1);
+        first = $urandom_range(int'(NumDies) - width, 16);
+        own   = own_fault_e'($urandom_range(2));
+        stripes.push_back(submit_stripe(
+                          big, group_of(big, width, big ? 0 : $urandom_range(3)), index, first, own
+                          ));
+      end else begin
+        case ($urandom_range(
+            3
+        ))
+          0: void'(submit(1, "z32", i, group_die(DiesClean)));
+          1: void'(submit(1, "z32", i, group_die(DiesMild)));
+          2: void'(submit(0, big_name, i, group_die(DiesMild)));
+          default: void'(submit(1, "z32", i, group_die(DiesNoisy)));
+        endcase
+      end
+      repeat ($urandom_range(300)) @(posedge clk);
+    end
+    wait_jobs(900_000, "stripe_mix");
+    foreach (stripes[i]) expect_cpl(stripes[i], StatusOk, StepStripe);
+    require(count_where(from, first_tag(), StatusOk) >= 40, "most jobs of the mix OK");
+    log_drain_on = 0;
+    finish_stripe("stripe_mix");
+  endtask
+
+  // A member payload whose CRC fails leaves no trace, and the member's later payload counts
+  static task test_stripe_member_crc();
+    desc_t d[2];
+    int groups[2] = '{13, 17};
+    int index[2] = '{0, 1};
+    int first[2] = '{2, 8};
+    int unsigned pairs[$];
+    int forced[$];
+    ref_cw_set wrong;
+    longint unsigned start;
+    start_stripe(12);
+    wrong = ref_load_cw({cases_dir, "/stripe_z32_wrong.cw"});
+    ref_load_index({cases_dir, "/stripe_z32_wrong.idx"}, pairs);
+    foreach (d[i]) d[i] = submit_stripe(0, groups[i], index[i], first[i], OwnErrorBeat, -1, 0);
+
+    // Make the first read of each listed member return a plane that decodes to a wrong codeword
+    for (int w = 0; w < int'(wrong.count); w++) begin
+      foreach (d[i]) begin
+        if (int'(pairs[2*w]) == groups[i] && int'(pairs[2*w+1]) != index[i]) begin
+          ref_word_t plane[];
+          beat_t q[$];
+          wrong.get(w, plane);
+          foreach (plane[b]) q.push_back(plane[b]);
+          ks_nand_pkg::force_plane(first[i] + int'(pairs[2*w+1]), int'(d[i].row), d[i].cw_index,
+                                   d[i].page_type, q);
+          forced.push_back(i);
+          forced.push_back(int'(pairs[2*w+1]));
+        end
+      end
+    end
+    foreach (d[i]) u_desc.push(d[i]);
+
+    // Put the clean page back once the member's first read has been taken
+    start = cycle;
+    while (forced.size() > 0 && cycle - start < 400_000) begin
+      @(posedge clk);
+      for (int f = 0; f < forced.size(); f += 2) begin
+        ks_ref_stripe_pkg::stripe_run run;
+        int i, k;
+        i   = forced[f];
+        k   = forced[f+1];
+        run = run_of(d[i]);
+        if (run != null && run.members.exists(k)) begin
+          ks_nand_pkg::unforce_plane(first[i] + k, int'(d[i].row), d[i].cw_index, d[i].page_type);
+          forced.delete(f + 1);
+          forced.delete(f);
+          f -= 2;
+        end
+      end
+    end
+    wait_jobs(600_000, "stripe_member_crc");
+    foreach (d[i]) begin
+      expect_cpl(d[i], StatusOk, StepStripe);
+      show_run(d[i]);
+    end
+    finish_stripe("stripe_member_crc");
+  endtask
+
+  // Whether a job's escalation has ended in a hand-over to stripe rebuild
+  static function bit at_rebuild(desc_t d);
+    ref_job j;
+    ref_branch options[$];
+    action_t a;
+    j = jobs[int'(d.tag)];
+    if (j.reads.size() == 0 || j.reads[$].r.outcome == ReadPending) return 0;
+    expand(j, options);
+    if (options.size() == 0) return 0;
+    a = replay(j, options[0]);
+    return a.kind == ActFinish && a.to_stripe;
+  endfunction
+
+  // RECOVERY_PER_DIE = 1 and a member on a die whose place is taken by host contexts
+  static task test_stripe_fairness();
+    localparam int Crowded = 5;
+    desc_t a, b, c, e, f, z;
+    ks_ref_stripe_pkg::stripe_run run;
+    longint unsigned start;
+    start_stripe(12);
+    reg_write(AddrRecoveryPerDie, 32'd1);
+    reset_per_die_seen();
+    shift_die(Crowded);
+
+    // Hold the member reads of a first stripe, so that the stripe unit stays busy
+    z = submit_stripe(0, group_of(0, 8), 7, 16, OwnErrorBeat);
+    start = cycle;
+    while (!(jobs[int'(z.tag)].reads.size() > 0 &&
+             jobs[int'(z.tag)].reads[0].r.outcome != ReadPending) && cycle - start < 100_000) begin
+      @(posedge clk);
+    end
+    u_chan.hold_row(int'(z.row));
+
+    // Two stripe jobs of the crowded die escalate one at a time and then wait for rebuild
+    b = submit_stripe(0, group_of(0, 3, 3), 0, Crowded, OwnGarbage);
+    c = submit_stripe(0, group_of(0, 3, 4), 0, Crowded, OwnGarbage);
+
+    // Plain jobs of the crowded die need a retry read and wait for the place
+    e = submit(1, "z32", 5, Crowded);
+    f = submit(1, "z32", 6, Crowded);
+
+    // This stripe has a member on the crowded die that needs a retry read too
+    a = submit_stripe(0, group_of(0, 4, 3), 3, Crowded - 2, OwnErrorBeat);
+    start = cycle;
+    while (!(at_rebuild(b) && at_rebuild(c)) && cycle - start < 300_000) @(posedge clk);
+    repeat (3000) @(posedge clk);
+    note(
+        "stripe_fairness: both stripe jobs of the crowded die wait for rebuild, releasing the first stripe");
+    require(!done(b) && !done(c), "stripe jobs of the crowded die waiting for rebuild");
+    u_chan.release_row(int'(z.row));
+    wait_jobs(900_000, "stripe_fairness");
+    expect_cpl(z, StatusOk, StepStripe);
+    expect_cpl(a, StatusOk, StepStripe);
+    expect_cpl(b, StatusOk, StepStripe);
+    expect_cpl(c, StatusOk, StepStripe);
+
+    // A plain job may also succeed at history, from the other one's tracker update
+    foreach (jobs[t]) begin
+      if ((t == int'(e.tag) || t == int'(f.tag)) && !(jobs[t].completed &&
+          jobs[t].cpl.status == StatusOk && jobs[t].cpl.step inside {StepHistory, StepRetry})) begin
+        fail($sformatf(
+             "stripe_fairness: plain job 0x%04x did not complete OK by history or retry", t));
+      end
+    end
+
+    // Check the member recovered while a stripe job of its die waited for rebuild
+    run = run_of(a);
+    if (run != null && run.members.exists(2) && run.members[2].job.reads.size() >= 2) begin
+      longint unsigned retry_at;
+      bit waited;
+      retry_at = run.members[2].job.reads[1].r.issue_cycle;
+      waited   = 0;
+      foreach (jobs[t]) begin
+        if ((t == int'(b.tag) || t == int'(c.tag)) && jobs[t].reads.size() > 0 &&
+            jobs[t].reads[$].r.end_cycle < retry_at && jobs[t].cpl_cycle > retry_at) begin
+          waited = 1;
+        end
+      end
+      note($sformatf(
+           "stripe_fairness: member on the crowded die retried at cycle %0d%s",
+           retry_at,
+           waited ? " while a stripe job of that die waited for rebuild" : ""
+           ));
+      require(waited, "member recovery while a stripe job of its die waits for rebuild");
+    end else begin
+      fail("stripe_fairness: member on the crowded die did not make a recovery read");
+    end
+    show_run(a);
+    finish_stripe("stripe_fairness");
+  endtask
+
+endclass
