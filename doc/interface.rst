@@ -417,7 +417,9 @@ The LLR table holds a 5-bit signed channel value for every (profile, page type,
 retention bucket, strobe count, soft index). The strobe count selects one of two
 sets of entries: soft index 0 to 3 for three strobes and 0 to 7 for seven
 strobes. It is written and read through ``LLR_ADDR`` and ``LLR_DATA``. The
-soft decoder that reads it is not built in this release.
+soft decoder reads the eight entries of one (profile, page type, bucket, strobe
+count) in a single access, as described under `Profile and LLR tables
+(ks_profile)`_. Reset clears every entry to 0.
 
 Register map
 ------------
@@ -425,11 +427,12 @@ Register map
 Registers are 32 bits wide at word-aligned addresses of the APB window.
 Reserved bits read 0 and ignore writes. ``pstrb_i`` is ignored, so every write
 writes the whole register. ``pprot_i`` is ignored. The slave answers every
-access with ``pready_o`` after at least one wait state. An access to an address
-not listed here, or to a register marked "not built", ends with PSLVERR and
-logs ``ErrApbUnmapped``. A write to a read-only register ends with PSLVERR
-and logs ``ErrApbReadOnly``. An address that is not a multiple of four is
-unmapped.
+access with ``pready_o`` after at least one wait state, and after exactly two
+for a register held in the register file. An access to an address not listed
+here ends with PSLVERR and logs ``ErrApbUnmapped``. A write to a read-only register ends with PSLVERR and logs
+``ErrApbReadOnly``. A write of a value that a register refuses ends with
+PSLVERR, logs ``ErrApbValue`` and changes no field of the register. An address
+that is not a multiple of four is unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -593,7 +596,7 @@ unmapped.
      - ``TRACKER_CTRL``
      - RW
      - 0x00000001
-     - 0 ``ENABLE``; 1 ``CLEAR``, write 1 to invalidate every entry, reads 0
+     - 0 ``ENABLE``; 1 ``CLEAR``, write 1 to invalidate every entry, reads 0. A write with ``CLEAR`` set also writes ``ENABLE``
    * - 0x0C4
      - ``TRACKER_SPLIT``
      - RW
@@ -629,7 +632,9 @@ unmapped.
 set. Writes to ``CONTROL``, ``HARD_*``, ``ERASED_THRESH``, ``READ_TIMEOUT`` and
 ``SLOT_RESERVE`` may come at any time. A hard decoder takes its settings when it
 starts a frame, staging applies a new reserve to later reservations, and a new
-timeout applies to reads not yet timed out.
+timeout applies to reads not yet timed out. Writes to the soft decoder,
+recovery, retry table and tracker registers may also come at any time, and
+each unit applies them as its own section states.
 
 ``PROF_CMD``, ``PROF_GEOM``, ``PROF_ENTRY``, ``PROF_STATUS``, ``PROF_VALID``,
 ``LLR_ADDR`` and ``LLR_DATA`` accesses are completed by the profile unit, so
@@ -642,9 +647,18 @@ The APB bus is held meanwhile.
 Statistics
 ~~~~~~~~~~
 
-Every counter is 32 bits, saturates at its largest value and is cleared by
-reset or by writing 1 to bit 0 of ``STAT_CLEAR``. A clear meets an increment
-of the same cycle by winning, so the counter reads 0 afterwards.
+Every counter is 32 bits, saturates at its largest value (0xFFFFFFFF) and is
+cleared by reset or by writing 1 to bit 0 of ``STAT_CLEAR``. A write of 0 to
+that bit clears nothing. The clear is applied at the clock edge at which
+``pready_o`` rises for the ``STAT_CLEAR`` write. An increment that reaches a
+counter at the same edge is lost to the clear, and every later increment is
+counted. The register file's section states which events reach the counters
+at that edge.
+
+A sum counter adds the whole value of each result and saturates when the sum
+would pass the largest value. A soft read request is counted in both
+``STAT_READS`` and ``STAT_SOFT_READS``. Addresses from 0x300 to 0x3FC that
+name no counter, such as 0x318 or 0x33C, are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -687,8 +701,11 @@ Error log
 ~~~~~~~~~
 
 The error log is a FIFO of 32 entries. When it is full a new entry is lost and
-counted. Units report at most one entry per cycle each, and entries of the same
-cycle are logged in a fixed order.
+counted. Units report at most one entry per cycle each. Entries reported in the
+same cycle are logged in this order: intake, staging, profile unit, recovery
+sequencer, post-decode check, stripe rebuild and last the register file's own
+APB entries. When the log has room for only some of them, the first in that
+order are kept.
 
 .. list-table::
    :header-rows: 1
@@ -759,10 +776,11 @@ Job flow
 
 A descriptor is accepted when ``desc_ready_o`` is high. The intake validates it
 and acquires its profile. A valid descriptor takes a free host context. The
-first read is made at the descriptor's offsets as a hard read (one strobe). A
-staging slot is reserved for it before the read request leaves, and the read
-joins its die's queue. Reads leave round-robin across dies with a pending read,
-oldest first within a die.
+recovery sequencer looks the job's key up in the threshold tracker, and the
+first read is made as a hard read (one strobe) at the tracker's offsets on a
+hit, else at the descriptor's. A staging slot is reserved for it before the
+read request leaves, and the read joins its die's queue. Reads leave
+round-robin across dies with a pending read, oldest first within a die.
 
 When the plane has arrived, the job ends as ERASED if the plane holds at most
 ``ERASED_THRESH`` zeros among its N codeword bits. Nothing is written. Otherwise
@@ -770,8 +788,11 @@ it is decoded by one of the hard decoders. A decode that converges streams its
 payload to the post-decode check, which computes the CRC while the AXI master
 writes the payload to ``dest``. Once every write response of the payload has
 returned, the job completes OK when the CRC matches and no response was an
-error. A decode that fails, or a payload whose CRC does not match, completes
-UNCORRECTABLE in this release, because the escalation steps are not built yet.
+error. A decode that fails, or a payload whose CRC does not match, starts the
+escalation of `Recovery escalation`_. Every recovery read is decoded, and the
+first one that succeeds completes the job OK with the step that made it. When
+every step has failed, a job that names a stripe is rebuilt from its stripe
+(see `Stripe rebuild (ks_stripe)`_), and any other job completes UNCORRECTABLE.
 
 The AXI master writes a payload in INCR bursts of at most 16 beats that never
 cross a 4 KiB boundary. Every beat has all strobes set except the last beat of a
@@ -800,25 +821,33 @@ Errors and their outcomes
      - DESC_ERROR, cause 3
    * - ``stripe_width`` of 1 or above 32, ``member_index`` >= ``stripe_width``, or ``stripe_first_die`` + ``stripe_width`` - 1 >= ``NUM_DIES`` when ``stripe_width`` is not 0
      - DESC_ERROR, cause 4
-   * - Error beat on the job's read
+   * - Error beat on any read of the job
      - FLASH_ERROR once the error beat has arrived, ``ErrFlashResponse``
-   * - Wrong-length plane on the job's read
+   * - Wrong-length plane on any read of the job
      - FLASH_ERROR once every plane of the read has ended, ``ErrPlaneLength``
-   * - No end of the job's read within ``READ_TIMEOUT``
+   * - No end of a read of the job within ``READ_TIMEOUT``
      - FLASH_ERROR at the timeout, ``ErrReadTimeout``. The context is held until the read ends
    * - Error response (SLVERR or DECERR) to a payload write
      - WRITE_ERROR after the payload's last response, ``ErrWriteResponse``
    * - Plane with at most ``ERASED_THRESH`` zeros
      - ERASED, nothing written
-   * - Decode fails, or CRC of the decoded payload does not match
-     - UNCORRECTABLE with the final syndrome weight (0 when the decode converged and the CRC failed)
+   * - Decode fails, or CRC of the decoded payload does not match, at the last recovery step
+     - UNCORRECTABLE with the final syndrome weight of the last decode (0 when it converged and the CRC failed)
+   * - Stripe rebuild fails (a second failing member, or a rebuilt payload whose CRC does not match)
+     - UNCORRECTABLE, ``ErrStripeMembers`` or ``ErrRebuildCrc``
 
 The causes of DESC_ERROR are checked in the order of the table, and the first
-that applies is logged. A descriptor that names a stripe but is otherwise valid
-is accepted. Stripe rebuild is not built in this release, so the job runs as if
-it named no stripe. When stripe rebuild is built, a flash error or read timeout
-on a job that names a stripe is sent to stripe rebuild instead of completing
-FLASH_ERROR, as is a failed decode after the last recovery step.
+that applies is logged.
+
+A job that names a stripe never completes FLASH_ERROR or, after a failed
+decode, UNCORRECTABLE by itself. A flash error, wrong-length plane or timeout
+on any of its reads, or the failure of its last recovery step, hands the job to
+stripe rebuild instead, and the rebuild decides the outcome. A job whose
+outcome stripe rebuild decided completes with ``step`` = stripe (6), ``reads``
+= the reads of the job itself, ``iterations``, ``corrected`` and
+``syndrome_weight`` = 0, and ``offsets`` of the job's last read. Its status is
+OK when the rebuilt payload was written with a matching CRC, WRITE_ERROR on a
+write response error, and UNCORRECTABLE otherwise.
 
 A write error on a payload whose CRC did not match also completes WRITE_ERROR.
 
@@ -848,8 +877,11 @@ after the handshake.
 
 A read that ends inside that window is decided by whichever the block sees
 first. When the end of the read is seen first, the job ends by the read's
-outcome and its cause is logged. When the timeout is seen first, only
-``ErrReadTimeout`` is logged.
+outcome. When the timeout is seen first, the job ends FLASH_ERROR. Staging
+logs a wrong-length plane or an error beat when it sees it, and recovery logs
+``ErrReadTimeout`` when it takes the timeout, so for a faulty read that ends
+inside the window the log holds the read's own cause, ``ErrReadTimeout`` or
+both.
 
 When the read timeout fires, the job ends FLASH_ERROR and its slots are
 released, but its context stays off the free list until the read's last plane
@@ -876,8 +908,8 @@ Where requests meet
      - The release is applied first, so the request can use the released slot
    * - Two events of one context
      - Processed in arrival order at the recovery sequencer. A context has at most one read and one decode outstanding
-   * - Staging reads of several decoders and a flash data write to one bank
-     - Per-bank round-robin among the decoders, with the flash write served first. A beat that loses waits (``fd_tready_o`` low)
+   * - Staging reads of several decoders and the flash input's reads and writes on one bank
+     - The flash input is served first, and the decoders share what is left round-robin per bank. A decoder request that loses stays in its port's buffer and its data comes later
    * - Column map fetches of several decoders
      - Round-robin, one fetch at a time
    * - Payloads of several decoders to the AXI master
@@ -907,6 +939,23 @@ context to its free list and releases its profile use. The post-decode check
 reads a context's tag and destination through a lookup port with one cycle of
 latency.
 
+Stripe rebuild asks for member jobs with a ``member_req_t`` on ``mreq``. The
+intake takes a request only while a member context is free, and it takes that
+context at once, so the stripe unit can never hold more member jobs than there
+are member contexts. The request then waits in a holding register until it
+enters the same queue as the descriptors. While a request is held,
+``desc_ready_o`` is low, so a member job waits at most one descriptor. The
+member job acquires its profile through the same acquire port in queue order.
+The stripe job holds a use of that profile, so the acquire succeeds. The intake
+sends the member job to the recovery sequencer as a ``job_t`` with the member
+context, the member's die, ``stripe_width`` 0 and the member number in
+``member_index``. In the first cycle that it offers the job, it pulses
+``mgnt`` with the member number and the context. ``mgnt`` has no ready.
+Member requests do not depend on ``CONTROL.ENABLE``, because they serve jobs
+that were already accepted. A member context is released through the
+``ctx_release_t`` port like a host context, and its profile use is released
+with it.
+
 Profile and LLR tables (``ks_profile``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -925,7 +974,42 @@ the column's circulants in block-row order. Entries of a column past its degree
 are zero. When an OPEN is accepted, the profile unit pulses an invalidate
 naming the profile, and every decoder drops its column-map copies of that
 profile. A copy is then never taken for a later load of the profile, even when
-the 8-bit load generation has wrapped to the copy's value.
+the 8-bit load generation has wrapped to the copy's value. The hard decoders
+and the soft decoder share this one invalidate.
+
+The soft decoder fetches a circulant list with a request naming the profile.
+The profile unit serves one list fetch at a time, so ``list_req_ready_o`` is
+low from the request handshake until the cycle after the handshake of the last
+beat. The answer is one ``circ_beat_t`` per circulant in load order. Each beat
+carries the profile, its geometry and its generation as they stood at the
+request handshake. ``row_last`` is set on the last circulant of each block row
+and ``last`` on the final circulant. A fetch of a profile that is not valid is
+answered with a single beat whose row, column and shift are 0 and whose
+``row_last`` and ``last`` are set. The decoder must hold a use of the profile
+for the whole fetch, because the list of a profile that is reopened during a
+fetch is not defined.
+
+The first beat is offered three cycles after the request handshake at the
+earliest, and later beats follow one a cycle while ``list_ready_i`` is high.
+Fetches and the load share the list memory, and the load is served first. Each
+accepted ``PROF_ENTRY`` write takes the memory for up to two cycles, during
+which a running fetch waits. The column-map fetches of the hard decoders are
+served independently of the list fetch.
+
+The LLR port answers each ``llr_key_t`` request with the ``llr_set_t`` of that
+key (profile, page type, bucket and strobe count). Element i of the set is the
+entry at soft index i, so it is LLR table index {key, i}. The answer comes
+exactly two cycles after the request handshake, on ``llr_rsp_valid_o``, and
+requests are answered in order. There is no ready on the answer.
+``llr_req_ready_o`` is driven from a flop. It is low while the LLR table is
+cleared after reset (up to 520 cycles), and low for one cycle after each set
+read that finds an ``LLR_DATA`` access waiting for the table, so that a
+register access is never held off for more than a cycle at a time.
+A set read returns the value of an ``LLR_DATA`` write when its handshake comes
+no earlier than the cycle before the profile unit answers that write on its
+register port (``reg_rsp_valid_o``), and the old value when it comes earlier.
+A set read requested after ``pready_o`` of the write therefore sees the new
+value.
 
 Staging (``ks_staging``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -933,29 +1017,44 @@ Staging (``ks_staging``)
 Staging holds ``NUM_SLOTS`` plane slots of up to 152 rows of 256 bits in eight
 single-port banks. Row r of the slot that holds bit-plane b of a read lies in
 bank (r + b) mod 8, at bank address slot x 19 + r / 8. A hard read uses one slot
-as bit-plane 0.
+as bit-plane 0. A soft read of S strobes uses two slots (S = 3) or three
+(S = 7), and slot b holds bit-plane b of its soft index.
 
 Slots are reserved by a ``slot_req_t`` from the recovery sequencer, a whole read
-at once, in one of three classes. Normal reads use only unreserved slots.
-Recovery and member reads may use their own reserve (``SLOT_RESERVE``) and then
-unreserved slots. A request that cannot be granted waits in its class's queue.
-Staging answers each request with an ``StgGrant`` event carrying the slots.
-From the grant on, staging takes beats for the context's read with that
-sequence number, writes them at the context's write pointer and counts the
-zeros of each plane over its first ``cw_bits`` bits. When the read ends it sends
-``StgReadDone`` with the status (OK, wrong length, flash error) and the zero
-count of plane 0.
+at once, in one of three classes. A hard read asks for one slot with
+``strobes`` = 1. A soft read asks for ``slots`` = 2 with ``strobes`` = 3, or
+``slots`` = 3 with ``strobes`` = 7, in the recovery or member class. Normal
+reads use only unreserved slots. Recovery and member reads may use their own
+reserve (``SLOT_RESERVE``) and then unreserved slots. A request that cannot be
+granted waits in its class's queue, and a request for several slots waits until
+all of them fit. Classes are served round-robin among the heads that fit, so a
+soft read is certain to be granted under steady first-read traffic only when
+its class's reserve is at least three slots. Staging answers each request with
+an ``StgGrant`` event carrying the slots in bit-plane order in ``slot[0]`` to
+``slot[2]`` (unused entries are don't care). From the grant on, staging takes beats for the
+context's read with that sequence number, writes them at the context's write
+pointer through the soft-bit assembler and counts the zeros of plane 0 over its
+first ``cw_bits`` bits. When the read ends and all its beats are written, it
+sends ``StgReadDone`` with the status (OK, wrong length, flash error) and that
+zero count.
 
 A slot is owned from its grant until a decoder frees it after loading it, or
-until the recovery sequencer releases the context's slots. A release of a
-context whose read has not ended abandons the read: its slots are freed, its
-later beats are dropped, and ``StgDrained`` is sent when the read ends.
+until the recovery sequencer releases the context's slots. A release frees
+every slot of the context's last grant that a decoder has not freed. A release
+of a context whose read has not ended abandons the read: its slots are freed,
+its later beats are dropped, and ``StgDrained`` is sent when the read ends.
 
-A decoder reads a slot row with a ``stg_read_t`` request. The row's data returns
-exactly ``StgReadLatency`` cycles after the request is accepted, and the decoder
-must take it. ``rd_req_ready_o`` depends on the bank that the request names,
-so it is not registered, and the decoder must drive ``rd_req_valid_i`` and
-``rd_req_i`` from flops.
+Staging has ``NUM_READERS`` = ``NUM_HARD_DEC`` + 1 read ports. Port i serves
+hard decoder i, and port ``NUM_HARD_DEC`` serves the soft decoder. A decoder
+reads a slot row with a ``stg_read_t`` request naming the slot, the row
+(``beat``) and the bit-plane that the slot holds (``plane``, 0 for a hard read
+and b for slot b of a soft read). ``rd_req_ready_o`` is driven from a flop. The
+data of each accepted request returns on ``rd_data_valid_o`` and ``rd_data_o``
+in request order, at least ``StgReadLatency`` (4) cycles after the request
+handshake. The latency varies with the traffic on the banks, and the decoder
+must take the data in any cycle. Each port buffers up to four requests, so it
+sustains one request a cycle while its rows meet no other access on their
+banks.
 
 Every granted read is answered by exactly one ``StgReadDone`` or ``StgDrained``.
 When a release meets the last beat of the read in the same cycle, the beat is
@@ -964,14 +1063,84 @@ taken first, and ``StgReadDone`` is sent.
 Recovery sequencer (``ks_recovery``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The recovery sequencer keeps the state of every context and processes its events
-(new job, slot grant, read done, drained, decode result, verdict, read timeout)
-through one pipeline, at one event every two cycles or better. It requests
-slots, issues flash reads from per-die queues, dispatches frames to the hard
-decoders, asks staging to release slots on paths that end a read without a
-decoder load, sends a ``finish_t`` for every job to the post-decode check and
-releases contexts to the intake. Every output that an event can produce is
-queued in a queue that cannot overflow, so no event waits inside the pipeline.
+The recovery sequencer keeps the state of every context and runs the rule of
+`Recovery escalation`_ for host and member contexts alike. It processes every
+event through one pipeline at one event per cycle. An event of a context is
+processed after the earlier events of the same context, whose state is
+forwarded to it. It requests slots, issues flash reads from per-die queues,
+dispatches frames to the hard decoders and the soft decoder, asks staging to
+release slots on paths that end a read without a decoder load, sends a
+``finish_t`` for every job and releases contexts to the intake. Every output
+that an event can produce is queued in a queue that cannot overflow, so no
+event waits inside the pipeline.
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Event
+     - Source
+   * - New job
+     - Intake, a ``job_t`` (host or member context)
+   * - Tracker answer
+     - Threshold tracker, a ``trk_answer_t`` for each lookup
+   * - Slot grant, read done, drained
+     - Staging
+   * - Read issued
+     - The read issuer, one cycle after the flash request handshake
+   * - Hard and soft decode results
+     - Hard decoders (``hard_result_t``), soft decoder (``soft_result_t``)
+   * - Verdict
+     - Post-decode check, after the last write response of a payload
+   * - Rebuild outcome
+     - Stripe rebuild, a ``stripe_result_t`` for each job handed to it
+   * - Member stop
+     - Stripe rebuild, the context of a member to stop
+   * - Read timeout
+     - The timeout sweep
+   * - Finish taken, place handed over
+     - Internal
+
+Decode results and rebuild outcomes are taken ahead of verdicts, so the result
+of a frame is always processed before the verdict of its payload.
+
+The sequencer looks the job's key up in the tracker before it requests the
+first slot. It makes the second lookup of the history step after the first
+decode failure, also when the read budget has run out, so every job whose first
+decode failed counts two lookups in the statistics. A recovery read of a host context reserves
+its slots in the recovery class, and every read of a member context in the
+member class. A soft read reserves its two (S = 3) or three (S = 7) slots in
+one request, and the strobe count and spacing in force at that decision are
+kept with the read. Only the first read is checked for an erased page. The
+zero count of every hard read is kept to score it by ones balance, and the
+zero count of a soft read is not used. The tracker update of a successful job
+leaves on ``trk_up`` before the job's finish leaves the sequencer.
+
+A host context takes a place of its die when its first decode fails. When
+``RECOVERY_PER_DIE`` places of the die are taken, or earlier contexts of the
+die are already waiting, the context joins the die's wait list. A context gives
+up its place when its job finishes or when it is handed to stripe rebuild. The
+place then goes to the oldest waiter of the die, unless the die holds more
+places than ``RECOVERY_PER_DIE`` (after the register was lowered), in which case
+it is dropped. A waiter is therefore admitted only when a place is given up,
+also after the register was raised. A flash error or timeout on the first read
+takes no place.
+
+When the escalation of a host job that names a stripe ends, the sequencer
+hands the job to stripe rebuild (``rb``) and waits for its outcome
+(``stres``). A failed rebuild finishes the job UNCORRECTABLE at once. After a
+successful one, the rebuilt payload goes through the post-decode check, and its
+verdict, under the job's own context, finishes the job. A member context
+(number ``HOST_CTX`` or above) sends its finish to stripe rebuild on ``mfin``
+instead of the completion queue, and it is released to the intake once stripe
+rebuild has taken the finish. A member told to stop (``mabort``) finishes
+UNCORRECTABLE at its next decision point (tracker answer, slot grant, read end,
+decode result or verdict) without another read or decode. A read already
+requested when the stop arrives is issued and drains, and the context is held
+until it has ended. A stop for a member that has already finished is ignored.
+
+For each decode result processed, the sequencer reports on ``stat_o`` whether
+it came from a hard or the soft decoder, with its iterations and corrected
+bits, and it reports each read timeout that fired.
 
 Hard decoder (``ks_hard_dec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1035,37 +1204,94 @@ each ``finish_t`` into a completion, reading the context's tag through the
 intake's lookup port before it accepts the ``finish_t``, and turns each
 ``desc_reject_t`` into a DESC_ERROR completion.
 
+The payload sources are numbered in this order: the hard decoders 0 to
+``NUM_HARD_DEC`` - 1, the soft decoder ``NUM_HARD_DEC`` and stripe rebuild
+``NUM_HARD_DEC`` + 1. A payload of a member context (``ctx`` >= ``HOST_CTX``)
+is not written to buffer memory. Its beats leave unchanged on ``mpay`` in
+order, and its CRC outcome leaves on ``mcrc`` as a ``member_crc_t`` once the
+last beat has been computed. Its ``verdict_t`` has ``write_ok`` = 1 and is sent
+only after the ``mcrc`` handshake, so the stripe unit always has a member's
+payload and CRC outcome before the recovery sequencer can finish that member.
+Member payloads take their turn in the same round-robin as written ones, and a
+stalled ``mpay`` holds the payload path. Verdicts of written and member
+payloads alternate when both wait. Every other payload, the rebuilt one from
+stripe rebuild included, is written and checked as above.
+
 Register file (``ks_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register file is the APB4 slave. It holds the settings (``cfg_t``), shows
-the status (``status_t``), forwards the profile and LLR accesses to the profile
-unit, keeps the error log and drives ``irq_o``.
+The register file is the APB4 slave. It holds the settings, shows the status
+(``status_t``), forwards the profile and LLR accesses to the profile unit,
+keeps the error log and the statistics, and drives ``irq_o``. The settings
+leave on these ports, each driven from flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Registers
+   * - ``cfg_o``
+     - ``cfg_t``
+     - ``CONTROL``, ``HARD_*``, ``ERASED_THRESH``, ``READ_TIMEOUT``, ``SLOT_RESERVE``
+   * - ``soft_cfg_o``
+     - ``soft_cfg_t``
+     - ``SOFT_CTRL``
+   * - ``rec_cfg_o``
+     - ``rec_cfg_t``
+     - ``READ_BUDGET``, ``RETRY_COUNT``, ``VALLEY_CTRL``, ``VALLEY_RANGE``, ``RECOVERY_PER_DIE``, ``SOFT_READ``, ``RETRY_TABLE`` (entry e of page type p in ``retry[p][e]``)
+   * - ``trk_cfg_o``
+     - ``trk_cfg_t``
+     - ``TRACKER_CTRL.ENABLE``, ``TRACKER_SPLIT``
+   * - ``trk_clear_o``
+     - pulse
+     - High for one cycle, the cycle in which ``pready_o`` is high, for each ``TRACKER_CTRL`` write with ``CLEAR`` set
+
+A new setting appears on its port in the cycle in which ``pready_o`` is high
+for the write. ``TRACKER_STATUS.BUSY`` reads ``trk_busy_i`` as it stands when
+the read is decoded.
+
+The register file registers ``stat_i`` once before counting, so the events
+presented in cycle c reach the counters at the end of cycle c + 1. Each cycle
+carries at most one event of each kind, and at most one of ``hard_dec`` and
+``soft_dec``, whose ``iterations`` and ``corrected`` fields are added to that
+decoder's sums. The ``STAT_CLEAR`` write is applied at the end of the cycle
+before ``pready_o`` is high, so the events presented up to two cycles before
+the cycle in which ``pready_o`` is high are cleared, and the events of the
+cycle before it and later are counted.
 
 Soft-bit assembler (``ks_softbit``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A soft read of S strobes is stored as a soft index per bit, the number of
 strobes that read one, in two bit-planes (S = 3) or three (S = 7). Bit-plane b
-of the index is held in the read's slot b. Plane 0 of the read writes the index
-directly. Every later plane reads the index of its beat, adds the strobe bit
-and writes it back three beats later, so a beat reads up to three banks and
-writes them back later.
+of the index is held in the read's slot b. The assembler sits in the staging
+input and takes every beat of a live read in arrival order. A beat of plane 0
+(and every beat of a hard read) writes its row directly, with the strobe bit
+as the index. A beat of a later plane reads every bit-plane of its row, adds
+the strobe bit and writes the result back three cycles after its reads, so a
+beat reads up to three banks and writes them back later. Within one long plane
+a beat's reads and the write-back of the beat three ahead of it never share a
+bank, so a long plane of one read sustains one beat a cycle.
 
 Reads of different contexts interleave beat by beat and a plane may be only one
-to three beats long, so a beat's reads can meet a pending write-back. The
-assembler compares every strobe beat with its pending write-backs. When a read
-needs a bank that a pending write-back needs in the same cycle, the input
-stalls (``fd_tready_o`` low) for that cycle. When a read is of the same slot and
-row as a pending write-back, the input stalls until the write-back has landed,
-so no strobe count is lost. A long plane of one read sustains one beat a cycle.
+to three beats long, so a beat's reads can meet a pending write-back. Beats
+wait in a queue of eight, and the assembler compares the beat at its head with
+the write-backs in flight. When a read needs a bank that the write-back of the
+same cycle uses, the beat waits that cycle. When a read is of the same slot and
+row as a pending write-back, the beat waits until the write-back has landed, so
+no strobe count is lost. Beats behind a waiting beat wait too, and
+``fd_tready_o`` falls while the queue holds more than four beats. The input
+also waits while the read-end queue lacks room for the beats in flight.
 
 The strobe count S is stored with the read at its slot request and used for the
 assembly and, through the dispatch, for the LLR lookup, so later register
 writes do not change a read in flight. A wrong-length plane or an error beat in
 any plane ends the read as an error once all its planes, or the error beat,
-have arrived, with the same outcomes as a hard read. The zero count of a soft
-read is not used.
+have arrived, with the same outcomes as a hard read. Beats past a plane's
+length are dropped, and the rows that a short plane did not reach keep the
+count of the earlier planes. The content of the slots of a read that ended in
+error is undefined. The zero count of a soft read is not used.
 
 The hard-read bit of a soft index i is 1 when i > S / 2 (integer division),
 which is the value that the middle strobe read.
@@ -1077,13 +1303,14 @@ The soft decoder takes a ``soft_disp_t`` naming the context, the read's two or
 three slots, the strobe count, the profile with its load generation, the page
 type and the retention bucket. It fetches the circulant list of the profile
 when its copy differs in profile or generation, or was dropped by an
-invalidate. It fetches the ``llr_set_t`` of (profile, page type, bucket, S = 7)
-once per frame, when the frame starts loading, so an LLR write applies from
-the next frame. It loads the planes, frees each slot once loaded, decodes,
-reports a ``soft_result_t`` and, when the frame converged, streams the payload
-as ``payload_beat_t`` beats in the hard decoders' format. The handshake of a
-frame's result always completes before the first beat of its payload is
-offered. Settings (``SOFT_CTRL``) are taken when a frame starts.
+invalidate. It fetches the ``llr_set_t`` of (profile, page type, bucket,
+``seven``), with ``seven`` set when S = 7, once per frame, when the frame
+starts loading, so an LLR write applies from the next frame. It loads the
+planes, frees each slot once loaded, decodes, reports a ``soft_result_t`` and,
+when the frame converged, streams the payload as ``payload_beat_t`` beats in
+the hard decoders' format. The handshake of a frame's result always completes
+before the first beat of its payload is offered. Settings (``SOFT_CTRL``) are
+taken when a frame starts.
 
 The decoding rule below is exact. All values are two's complement integers.
 
@@ -1099,8 +1326,8 @@ The decoding rule below is exact. All values are two's complement integers.
   circulants (r, c, s) of the row in load order, edge e touching bit
   n(e) = c x Z + ((k + s) mod Z).
 * Phase one, for every edge: Q(e) = sat(A(n(e)) - R_old(e), 127). m1 is the
-  smallest |Q(e)|, e1 the first edge in load order with |Q(e)| = m1, and m2 the
-  smallest |Q(e)| over the other edges (127 when the row has one edge). The
+  smallest ``|Q(e)|``, e1 the first edge in load order with ``|Q(e)| = m1``, and m2 the
+  smallest ``|Q(e)|`` over the other edges (127 when the row has one edge). The
   sign product P is the XOR of the signs of every Q(e) (sign 1 when Q(e) < 0).
 * Normalization with the factor N of ``SOFT_CTRL`` (N / 16):
   ``norm(m) = min(31, (m x N + 8) >> 4)``.
@@ -1155,6 +1382,49 @@ and ``last`` on the final one, each carrying the profile's geometry and
 generation. It answers an LLR set request with the eight entries of the key a
 fixed number of cycles later, in order. For S = 3, entries 4 to 7 are not used.
 
+The decoder holds one frame at a time. ``disp_ready_o`` rises again only after
+the previous frame has ended, with its result handshake when it failed or its
+last payload beat when it converged, and after every slot of that frame has
+been freed. The LLR request is raised in the cycle after the dispatch
+handshake, and the circulant list request, when the copy misses, one cycle
+later. The LLR response is taken in whichever cycle it arrives. An invalidate
+of the profile whose list is being fetched does not stop the fetch: the frame
+decodes with that list, and the copy is dropped when the fetch ends.
+
+The rows of the read are requested in beat order, and within a beat in plane
+order, plane b from ``slot[b]``. At most eight requests are outstanding. Slot b
+is freed once the data of the last row of plane b has returned, so the frees of
+a frame leave in plane order. The frame is written into the APP memory at one
+word of Q values a cycle, so a Z = 256 frame in the enterprise build takes one
+staging row a cycle. The payload leaves at two words a cycle, one beat a cycle
+when Q is 128.
+
+An iteration issues one APP word read a cycle, one per circulant and sub-layer,
+and stalls a read whose word still waits for its write-back. The table gives the
+pipeline figures in cycles.
+
+.. list-table:: Soft decoder pipeline
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Last read of a sub-layer to its minima being ready for phase two
+     - 5
+   * - Start of phase two of a sub-layer to the write-back of its edge i
+     - 4 + i
+   * - Last read of a sub-layer to the earliest read of a word that its edge i
+       writes, which may be in the cycle of the write-back
+     - 9 + i
+   * - Iteration of ``ent_z256`` (580 circulants, Z = 256), enterprise build
+     - about 1,220 (1,160 reads and about 60 stall cycles)
+
+Phase one of the next iteration starts before the verdict of the current one
+is known. When the iteration is clean, its result is offered a few cycles after
+its last write-back, and the work already started is discarded behind it. When
+the iteration limit is reached, the syndrome pass runs directly behind the last
+iteration. It reads two sub-layers of a block row at a time, so with m = 2 it
+takes half the reads of an iteration.
+
 Threshold tracker (``ks_tracker``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1162,17 +1432,54 @@ The tracker caches the last good offsets of 4,096 keys in 1,024 sets of four
 ways. A key is (die, block, wordline group, page type). With W =
 ``TRACKER_SPLIT.WL_BITS`` and G = ``TRACKER_SPLIT.GROUP_SHIFT``, the wordline
 is row bits W - 1 to 0, the block is row bits 23 to W, and the wordline group
-is the wordline shifted right by G. The set is chosen from a fixed XOR fold of
-the key, so different keys can share a set.
+is the wordline shifted right by G. Block and wordline group together are
+therefore row bits 23 to G, and W does not change which rows share a key. The
+rule below is exact.
 
-A lookup answers hit with the stored offsets, or miss. It raises the entry to
-most recently used. An update writes the key's entry, allocating the least
-recently used way of its set on a miss (an invalid way first). Lookups and
-updates are applied in arrival order, so a lookup after an update of the same
-key sees it. While ``TRACKER_CTRL.ENABLE`` is clear every lookup misses and
-updates are dropped. A clear invalidates every entry. While it runs,
-``TRACKER_STATUS.BUSY`` is set, lookups miss and updates are dropped. Every
-answered lookup counts one hit or one miss in the statistics.
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Definition
+   * - Key K (33 bits)
+     - ``{die, page_type, row >> G}``: die in bits 32 to 26, page type in bits 25 and 24, the shifted row in bits 23 to 0
+   * - Set (10 bits)
+     - K[9:0] XOR K[19:10] XOR K[29:20] XOR K[32:30], the last part zero-extended
+
+A lookup that finds its key answers hit with the stored offsets and raises the
+entry to most recently used. A lookup that does not answers miss with all
+offsets zero and changes nothing. An update writes the offsets into the key's
+entry and raises it to most recently used. When the key is not present, the
+update allocates the lowest-numbered invalid way of the set, or the least
+recently used way when all four are valid, so its entry is evicted.
+
+The tracker takes at most one transfer per cycle, from either port. When both
+ports offer in the same cycle, it alternates between them. Transfers take
+effect exactly in the order they are taken, so a lookup taken after an update
+of the same key sees it, back to back on the same set included. Answers leave
+in lookup order, and ``hit_o`` or ``miss_o`` is high for one cycle in the cycle
+after each answer transfer. At most four answers are held, and the tracker
+takes no lookup while they would overflow. Updates are still taken while the
+answer port stalls. With the answer port ready, you can offer one transfer
+every cycle and none waits.
+
+A transfer taken while ``cfg_i.enable`` (``TRACKER_CTRL.ENABLE``) is clear, in
+the cycle of a ``clear_i`` pulse, or while ``busy_o`` is set is dropped. A
+dropped lookup answers miss with all offsets zero, and a dropped update has no
+effect. Transfers taken before the cycle of a ``clear_i`` pulse take effect
+before the clear.
+
+A ``clear_i`` pulse while ``busy_o`` is clear starts a sweep that invalidates
+every entry. ``busy_o`` (``TRACKER_STATUS.BUSY``) is set from the next cycle for
+exactly 1,024 cycles. A pulse while ``busy_o`` is set is ignored. The table
+is also swept after reset, so ``busy_o`` is set during reset and for 1,025
+cycles after ``rst_ni`` rises, and no entry written before a reset survives it.
+``lk_ready_o`` and ``up_ready_o`` are low during reset and in the first cycle
+after it.
+
+An entry keeps the key it was written with. If you change ``GROUP_SHIFT`` while
+entries are valid, a lookup compares the key it forms under the new split, so
+you should clear the tracker after changing ``TRACKER_SPLIT``.
 
 Recovery escalation
 ~~~~~~~~~~~~~~~~~~~
@@ -1183,7 +1490,7 @@ exact and the reference model follows it. A job has a read budget B
 read is one request whatever its strobe count. A hard read is decoded by a hard
 decoder, and it succeeds when the decode converges and the CRC of its payload
 matches. The score of a decoded hard read is its initial syndrome weight
-(``VALLEY_CTRL.SCORE`` = 0) or its ones balance |N - 2 x zeros|, where zeros
+(``VALLEY_CTRL.SCORE`` = 0) or its ones balance ``|N - 2 x zeros|``, where zeros
 counts the zeros among the N codeword bits of the plane (score 1). Lower is
 better. The best point is the offsets of the read with the lowest score so far,
 the earliest on a tie.
@@ -1259,3 +1566,92 @@ ends UNCORRECTABLE at once (``ErrStripeMembers``). The members still running
 are told to stop: each ends at its next decision point without a further read,
 its outstanding read drains, and its context and profile use are held until
 then. Their results are discarded.
+
+The stripe unit connects to its neighbours with these streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Carries
+   * - ``rb``
+     - recovery, stripe
+     - ``job_t`` of a host job that reached stripe rebuild
+   * - ``mreq``, ``mgnt``
+     - stripe, intake, and back
+     - ``member_req_t`` of one member, and the ``member_gnt_t`` that names its context
+   * - ``mpay``, ``mcrc``
+     - post-decode check, stripe
+     - Member payload beats, then the ``member_crc_t`` of that payload
+   * - ``mfin``
+     - recovery, stripe
+     - ``finish_t`` of a member context in place of a completion
+   * - ``mabort``
+     - stripe, recovery
+     - Context of a member to stop
+   * - ``stres``
+     - stripe, recovery
+     - ``stripe_result_t``: one per stripe job, ``ok`` or not
+   * - ``pay``
+     - stripe, post-decode check
+     - The rebuilt payload, after an ``ok`` outcome
+
+Normal operation
+^^^^^^^^^^^^^^^^
+
+Stripe jobs wait in a queue of ``HOST_CTX`` entries, which cannot overflow
+because each holds a host context. The unit takes the oldest job, sizes its
+payload from the profile geometry (K / 8 bytes, ceil(K / 256) beats) and
+requests members k = 0 to W - 1 in ascending order, skipping j. A request is
+offered on ``mreq`` as soon as the previous one was taken, and several may
+wait for their ``mgnt`` at once. With fewer member contexts than members, the
+intake holds the next request until a member context is released, so members
+run in turns.
+
+Member payloads are taken one at a time. After the last beat of a payload,
+``mpay_ready_o`` stays low until that payload's ``mcrc`` has been taken. A
+payload counts when its context is a running member of the current job, the
+job has not failed, the member has not counted before and its CRC outcome
+matched. A payload whose CRC outcome failed leaves no trace, and the member may
+deliver another payload later. A payload of any other context is taken and
+dropped. The accumulator is two buffers of ceil(151 x ``MAX_Z`` / 256) beats:
+each beat of a payload is added to the committed sum and written to the other
+buffer, and a matching CRC outcome makes that buffer the committed one. Bytes
+past K / 8 in the last beat of a member payload are added too and never sent.
+
+A member finish with status OK counts the member, whose payload has then
+counted. When all W - 1 members have finished OK, the unit adds the CRC-32 of
+K / 8 - 4 zero bytes to the CRC field when W is odd, and checks the rebuilt
+payload with its own CRC field. That constant is computed once per job while
+the members run. When the check passes, ``stres`` carries ``ok`` = 1 and the
+rebuilt payload follows on ``pay`` under the job's context, with ``bytes`` =
+K / 8 on every beat, ``last`` on the final beat and zero bytes past K / 8.
+``rebuild_o`` pulses in the cycle after the handshake of every ``ok`` outcome.
+When the check fails, ``stres`` carries ``ok`` = 0 and ``ErrRebuildCrc`` is
+logged with the job's context. Because CRC-32 is affine, a rebuild from
+members that all passed their own checks passes too, so a failing check points
+to a fault inside the block, such as a CRC outcome reported wrongly.
+
+Member failure and the drain
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A member finish with any status other than OK ends the job at once: ``stres``
+carries ``ok`` = 0, ``ErrStripeMembers`` is logged with the job's context, and
+no further member is requested. A request already offered on ``mreq`` stays
+offered until it is taken. Every member context of the job that has been
+granted and has not finished gets an abort on ``mabort``, a context granted
+after the failure included. The recovery sequencer must ignore an abort of a
+context that is not running a member job or is already stopping, for two
+reasons. An abort can be on its way when the member's finish is sent, and when
+the context is then granted again to the request that was offered at the
+failure, that new member gets an abort of its own as well.
+
+Later payloads and finishes of the failed job's members are taken and
+discarded. The next stripe job starts only when every member context of the
+previous one has sent its finish, every request taken by the intake has been
+granted and no abort is waiting, so no member of one stripe can meet the
+next.
+
+A reset drops the queue, the job and the member bookkeeping. While ``rst_ni``
+is low, every valid and ready output of the unit is low.

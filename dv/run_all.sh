@@ -10,6 +10,10 @@ parallel_suites=(
   "lib:dv/lib/run.sh $build/lib"
   "hard_dec:dv/hard_dec/run.sh $build/hard_dec"
   "regs_header:dv/regs/run.sh $build/regs"
+  "profile:dv/profile/run.sh $build/profile"
+  "staging:dv/staging/run.sh $build/staging"
+  "stripe:dv/stripe/run.sh $build/stripe"
+  "soft_dec:dv/soft_dec/run.sh $build/soft_dec"
   "top_ent:dv/top/run.sh $build/top_ent ent"
   "top_cli:dv/top/run.sh $build/top_cli cli"
 )
