@@ -1,0 +1,373 @@
+// Threshold tracker
+
+`include "ks_assert.svh"
+
+module ks_tracker
+  import ks_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  trk_cfg_t cfg_i,
+    input  logic     clear_i,
+    output logic     busy_o,
+
+    // Lookups and their answers
+    input  logic        lk_valid_i,
+    output logic        lk_ready_o,
+    input  trk_lookup_t lk_i,
+    output logic        ans_valid_o,
+    input  logic        ans_ready_i,
+    output trk_answer_t ans_o,
+
+    // Updates
+    input  logic        up_valid_i,
+    output logic        up_ready_o,
+    input  trk_update_t up_i,
+
+    // Statistics pulses
+    output logic hit_o,
+    output logic miss_o
+);
+
+  localparam int unsigned Sets = TrackerEntries / TrackerWays;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned WayW = $clog2(TrackerWays);
+  localparam int unsigned KeyW = DieW + PageTypeW + RowAddrW;
+  localparam int unsigned KeyTagW = KeyW - SetW;
+  localparam int unsigned FoldParts = (KeyW + SetW - 1) / SetW;
+  localparam int unsigned AnswerDepth = 4;
+  localparam int unsigned AnswerCountW = $clog2(AnswerDepth + 1);
+
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic [KeyTagW-1:0] key_tag_t;
+  typedef logic [WayW-1:0] way_index_t;
+
+  typedef struct packed {
+    logic valid;
+    key_tag_t tag;
+    offsets_t offsets;
+  } way_t;
+
+  // Age 0 is the most recently used way; the ages of a line are a permutation
+  typedef struct packed {
+    way_index_t [TrackerWays-1:0] age;
+    way_t [TrackerWays-1:0] way;
+  } line_t;
+
+  typedef enum logic {
+    OpLookup = 1'b0,
+    OpUpdate = 1'b1
+  } op_e;
+
+  localparam way_index_t Oldest = way_index_t'(TrackerWays - 1);
+  localparam set_t LastSet = set_t'(Sets - 1);
+
+  // Block and wordline group together are row bits 23 to GROUP_SHIFT, so
+  // WL_BITS moves no bit in or out of the key.
+  function automatic key_t make_key(die_t die, logic [RowAddrW-1:0] row,
+                                    logic [PageTypeW-1:0] page_type, logic [SplitW-1:0] shift);
+    return {die, page_type, row >> shift};
+  endfunction
+
+  function automatic set_t fold_key(key_t key);
+    logic [FoldParts*SetW-1:0] padded;
+    set_t folded;
+    padded = (FoldParts * SetW)'(key);
+    folded = '0;
+    for (int unsigned i = 0; i < FoldParts; i++) begin
+      folded = folded ^ padded[i*SetW+:SetW];
+    end
+    return folded;
+  endfunction
+
+  // A cleared line: every way invalid, ages in way order
+  function automatic line_t cleared_line();
+    line_t line;
+    line = '0;
+    for (int unsigned w = 0; w < TrackerWays; w++) begin
+      line.age[w] = way_index_t'(w);
+    end
+    return line;
+  endfunction
+
+  logic active_q;
+  logic sweep_q;
+  set_t sweep_set_q;
+  logic prefer_update_q;
+  logic [AnswerCountW-1:0] answer_count;
+
+  logic b_valid_q;
+  op_e b_op_q;
+  logic b_drop_q;
+  set_t b_set_q;
+  key_tag_t b_tag_q;
+  ctx_t b_ctx_q;
+  offsets_t b_offsets_q;
+
+  logic fwd_valid_q;
+  set_t fwd_set_q;
+  line_t fwd_line_q;
+
+  // Accept one transfer a cycle, alternating when both ports offer
+  logic credit_ok;
+  logic take_lookup;
+  logic take_update;
+  logic take;
+  logic drop;
+
+  assign credit_ok = active_q &&
+      32'(answer_count) + 32'(b_valid_q && b_op_q == OpLookup) < AnswerDepth;
+  assign lk_ready_o = credit_ok && !(up_valid_i && prefer_update_q);
+  assign up_ready_o = active_q && (!lk_valid_i || !credit_ok || prefer_update_q);
+  assign take_lookup = lk_valid_i && lk_ready_o;
+  assign take_update = up_valid_i && up_ready_o;
+  assign take = take_lookup || take_update;
+  assign drop = clear_i || sweep_q || !cfg_i.enable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      prefer_update_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+      if (take_lookup) begin
+        prefer_update_q <= 1'b1;
+      end else if (take_update) begin
+        prefer_update_q <= 1'b0;
+      end
+    end
+  end
+
+  // Form both keys and their sets before the port choice, which arrives late
+  key_t lookup_key;
+  key_t update_key;
+  key_tag_t a_tag;
+  set_t a_set;
+
+  assign lookup_key = make_key(lk_i.die, lk_i.row, lk_i.page_type, cfg_i.group_shift);
+  assign update_key = make_key(up_i.die, up_i.row, up_i.page_type, cfg_i.group_shift);
+  assign a_tag = take_update ? update_key[KeyW-1:SetW] : lookup_key[KeyW-1:SetW];
+  assign a_set = take_update ? fold_key(update_key) : fold_key(lookup_key);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_op_q <= OpLookup;
+      b_drop_q <= 1'b0;
+    end else begin
+      b_valid_q <= take;
+      if (take) begin
+        b_op_q   <= take_update ? OpUpdate : OpLookup;
+        b_drop_q <= drop;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      b_set_q <= a_set;
+      b_tag_q <= a_tag;
+      b_ctx_q <= lk_i.ctx;
+      b_offsets_q <= up_i.offsets;
+    end
+  end
+
+  // Take the line from the RAM, or from the write of the transfer just ahead
+  // of this one, which the RAM read in the same cycle missed.
+  line_t ram_line;
+  line_t b_line;
+  logic [$bits(line_t)-1:0] ram_rdata;
+
+  assign ram_line = line_t'(ram_rdata);
+  assign b_line   = fwd_valid_q && fwd_set_q == b_set_q ? fwd_line_q : ram_line;
+
+  // Compare the four tags
+  logic [TrackerWays-1:0] hit_way;
+  logic [TrackerWays-1:0] free_way;
+  logic hit;
+  way_index_t hit_index;
+  way_index_t victim;
+  way_index_t target;
+
+  always_comb begin
+    hit_index = '0;
+    victim = '0;
+    for (int unsigned w = 0; w < TrackerWays; w++) begin
+      hit_way[w]  = b_line.way[w].valid && b_line.way[w].tag == b_tag_q;
+      free_way[w] = !b_line.way[w].valid;
+    end
+    for (int unsigned w = 0; w < TrackerWays; w++) begin
+      if (hit_way[w]) begin
+        hit_index = way_index_t'(w);
+      end
+    end
+
+    // Allocate the lowest invalid way, else the least recently used
+    for (int unsigned w = TrackerWays; w > 0; w--) begin
+      if (b_line.age[w-1] == Oldest) begin
+        victim = way_index_t'(w - 1);
+      end
+    end
+    for (int unsigned w = TrackerWays; w > 0; w--) begin
+      if (free_way[w-1]) begin
+        victim = way_index_t'(w - 1);
+      end
+    end
+  end
+
+  assign hit = |hit_way && !b_drop_q;
+  assign target = |hit_way ? hit_index : victim;
+
+  // Raise the target to most recently used and write an update into it
+  line_t new_line;
+  logic  op_write;
+
+  always_comb begin
+    new_line = b_line;
+    for (int unsigned w = 0; w < TrackerWays; w++) begin
+      if (way_index_t'(w) == target) begin
+        new_line.age[w] = '0;
+      end else if (b_line.age[w] < b_line.age[target]) begin
+        new_line.age[w] = b_line.age[w] + 1'b1;
+      end
+    end
+    if (b_op_q == OpUpdate) begin
+      new_line.way[target] = '{valid: 1'b1, tag: b_tag_q, offsets: b_offsets_q};
+    end
+  end
+
+  assign op_write = b_valid_q && !b_drop_q && (b_op_q == OpUpdate || hit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= op_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_write) begin
+      fwd_set_q  <= b_set_q;
+      fwd_line_q <= new_line;
+    end
+  end
+
+  // Clear by a sweep over the sets, which also runs after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+      sweep_set_q <= '0;
+    end else if (sweep_q) begin
+      if (active_q) begin
+        sweep_set_q <= sweep_set_q + 1'b1;
+        sweep_q <= sweep_set_q != LastSet;
+      end
+    end else if (clear_i) begin
+      sweep_q <= 1'b1;
+      sweep_set_q <= '0;
+    end
+  end
+
+  assign busy_o = sweep_q;
+
+  // Tag, offset and age memory
+  logic  ram_we;
+  set_t  ram_waddr;
+  line_t ram_wdata;
+
+  assign ram_we = sweep_q && active_q || op_write;
+  assign ram_waddr = sweep_q ? sweep_set_q : b_set_q;
+  assign ram_wdata = sweep_q ? cleared_line() : new_line;
+
+  ks_ram_1r1w #(
+      .WIDTH($bits(line_t)),
+      .DEPTH(Sets)
+  ) u_lines (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (take),
+      .raddr_i(a_set),
+      .rdata_o(ram_rdata)
+  );
+
+  // Answer every lookup; the credit check above keeps a place for it
+  trk_answer_t b_answer;
+  logic answer_push;
+  logic answer_ready;
+
+  assign answer_push = b_valid_q && b_op_q == OpLookup;
+  assign b_answer = '{ctx: b_ctx_q, hit: hit, offsets: hit ? b_line.way[hit_index].offsets : '0};
+
+  ks_fifo #(
+      .WIDTH($bits(trk_answer_t)),
+      .DEPTH(AnswerDepth)
+  ) u_answers (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (answer_push),
+      .in_ready_o (answer_ready),
+      .in_data_i  (b_answer),
+      .out_valid_o(ans_valid_o),
+      .out_ready_i(ans_ready_i),
+      .out_data_o (ans_o),
+      .count_o    (answer_count)
+  );
+
+  // Count answered lookups
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o  <= 1'b0;
+      miss_o <= 1'b0;
+    end else begin
+      hit_o  <= ans_valid_o && ans_ready_i && ans_o.hit;
+      miss_o <= ans_valid_o && ans_ready_i && !ans_o.hit;
+    end
+  end
+
+  // Handshakes
+  `KS_ASSERT(lk_hold_a, lk_valid_i && !lk_ready_o |=> lk_valid_i && $stable(lk_i))
+  `KS_ASSERT(up_hold_a, up_valid_i && !up_ready_o |=> up_valid_i && $stable(up_i))
+  `KS_ASSERT(ans_hold_a, ans_valid_o && !ans_ready_i |=> ans_valid_o && $stable(ans_o))
+  `KS_ASSERT(one_transfer_a, !(take_lookup && take_update))
+  `KS_ASSERT(answer_room_a, answer_push |-> answer_ready)
+  `KS_ASSERT(pulse_one_a, !(hit_o && miss_o))
+  `KS_ASSERT_KNOWN(ans_valid_known_a, ans_valid_o)
+  `KS_ASSERT_KNOWN(ready_known_a, {lk_ready_o, up_ready_o, busy_o, hit_o, miss_o})
+  `KS_ASSERT_KNOWN(ans_known_a, ans_valid_o ? ans_o : '0)
+
+  // The row split the register file allows
+  `KS_ASSERT(split_range_a, cfg_i.group_shift <= cfg_i.wl_bits && 32'(cfg_i.wl_bits) < RowAddrW)
+
+  // Pipeline hazards: a transfer right behind a write to its set takes the
+  // forwarded line, and the sweep never shares the write port with a transfer
+  `KS_ASSERT(forward_used_a, b_valid_q && $past(op_write && b_set_q == a_set)
+                             |-> b_line == fwd_line_q)
+  `KS_ASSERT(sweep_alone_a, !(sweep_q && op_write))
+  `KS_ASSERT(hit_one_way_a, b_valid_q && !b_drop_q |-> $onehot0(hit_way))
+
+  // A live line keeps its ages a permutation and its valid tags distinct
+  for (genvar a = 0; a < TrackerWays; a++) begin : g_line_check
+    for (genvar b = a + 1; b < TrackerWays; b++) begin : g_pair
+      `KS_ASSERT(ages_distinct_a, b_valid_q && !b_drop_q |-> b_line.age[a] != b_line.age[b])
+      `KS_ASSERT(tags_distinct_a,
+                 b_valid_q && !b_drop_q && b_line.way[a].valid && b_line.way[b].valid |->
+                 b_line.way[a].tag != b_line.way[b].tag)
+    end
+  end
+
+  // Sweep: one set a cycle from 0 to the last, and nothing taken into the
+  // table while it runs
+  `KS_ASSERT(sweep_steps_a, sweep_q && active_q |=> sweep_set_q == $past(sweep_set_q) + 1'b1)
+  `KS_ASSERT(sweep_runs_a, sweep_q && active_q && sweep_set_q != LastSet |=> sweep_q)
+  `KS_ASSERT(sweep_ends_a, active_q && sweep_q && sweep_set_q == LastSet |=> !sweep_q)
+  `KS_ASSERT(sweep_starts_a, !sweep_q && clear_i |=> sweep_q && sweep_set_q == '0)
+  `KS_ASSERT(busy_drops_a, take && sweep_q |=> b_drop_q)
+  `KS_ASSERT(idle_in_reset_a, !active_q |-> !lk_ready_o && !up_ready_o)
+
+endmodule
