@@ -9,8 +9,10 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 export TMPDIR ?= /tmp
+export FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: all lint elab test mutants syn-hard-dec clean
+.PHONY: all lint elab test mutants soft-speed accuracy synth syn-soft-dec syn-hard-dec \
+	syn-hard-dec-blocks clean
 
 all: lint elab test
 
@@ -32,6 +34,24 @@ test:
 
 mutants:
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
+
+# Measure soft decoder cycles per iteration on the Z = 256, 580-circulant profile
+soft-speed:
+	SOFT_BUILDS=ent dv/soft_dec/run.sh $(BUILD_DIR)/soft_speed speed
+
+# Compare the soft decoder's frame errors with the float model (several hours)
+accuracy:
+	dv/accuracy/run.sh $(BUILD_DIR)/accuracy
+
+# Synthesize every unit, the client build and the enterprise top on ASAP7 (about three hours)
+synth:
+	syn/flow/run.sh $(BUILD_DIR)/synth
+
+syn-soft-dec:
+	syn/flow/run.sh $(BUILD_DIR)/synth soft_dec
+
+syn-hard-dec-blocks:
+	syn/flow/run.sh $(BUILD_DIR)/synth hard_dec_blocks
 
 # Synthesize the hard decoder alone for ASAP7 and time it at 425 MHz (about 30 minutes)
 syn-hard-dec:

@@ -6,7 +6,6 @@ who had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show with a failing case. A second
 reading of the plan added cases 14 to 16. The table gives each case, its
 severity, what the design does about it and the test or run that covers it.
-Where the covering test does not exist yet, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +25,7 @@ Where the covering test does not exist yet, the row says so.
      - With two recovery places per die, jobs waiting for the stripe unit hold both places of a die while a member of the active stripe on that die needs one.
      - high
      - A context leaves the per-die count when it reaches stripe rebuild, and member contexts are outside the count.
-     - Not built yet: stripe rebuild and the per-die limit come with the escalation steps. The case is in the test plan.
+     - Top-level ``stripe_fairness`` (RECOVERY_PER_DIE at 1, a member on a die whose place is taken) and ``fairness``
    * - 3
      - A decoder with one column map keyed by profile number decodes a frame against the wrong matrix when a Z = 32 frame loads during a Z = 256 decode, or after a reload under the same number.
      - high
@@ -51,12 +50,12 @@ Where the covering test does not exist yet, the row says so.
      - A short plane ends a soft read as FLASH_ERROR while its later planes still arrive, and they are counted into the next job on the context. A stripe job ends while member reads drain, so its profile can be reopened under live member decodes.
      - high
      - A job with a failed read ends only after every plane or the error beat has arrived, or at the read timeout. Each member context holds its own profile use until it drains.
-     - FLASH_ERROR part: top-level ``flash_error`` and ``wrong_length``. Soft reads and stripe rebuild are not built yet, and their cases are in the test plan.
+     - Top-level ``flash_error``, ``wrong_length``, ``rec_flash_errors`` (soft and recovery reads with the context reused at once), ``stripe_two_fail`` and ``stripe_reload``
    * - 8
      - A seven-strobe soft read is loaded after the strobe count and LLR table were changed for three strobes, so its indices are looked up in the wrong table.
      - medium
      - The strobe count is stored with the read and used for assembly and lookup, and the LLR table has entries per strobe count.
-     - Not built yet: the soft path comes later. The rule is in the specification and the case in the test plan.
+     - Top-level ``soft_settings``
    * - 9
      - With one channel array and one current-bit array a decoder cannot overlap load and unload with decoding, and reaches only 7.3 GB/s.
      - high
@@ -71,17 +70,17 @@ Where the covering test does not exist yet, the row says so.
      - A seven-strobe beat needs three reads and three writes in one bank with four banks, so the input cannot take a beat a cycle beside decoder loads.
      - medium
      - Eight banks, bit-plane b of beat r in bank (r + b) mod 8, write-back three beats behind the read.
-     - Not built yet: soft reads come later. The case is in the test plan.
+     - Staging ``rate`` (a beat a cycle for one seven-strobe plane, with and without every decoder loading) and top-level ``soft_rate``
    * - 12
      - A read budget of 12 split as one first read, one history read, eight retries and one soft read leaves too few valley reads.
      - medium
      - The retry step stops while VALLEY_MIN + 1 reads are left.
-     - Not built yet: the escalation steps come later. The case is in the test plan.
+     - Top-level ``recovery_bound`` and ``valley_edges``
    * - 13
      - A channel that forwards whole planes at NAND bus speed holds the stream for 1,292 cycles a plane and carries only 0.33 M planes a second.
      - medium
      - Planes of different reads interleave beat by beat, and staging keeps a write pointer per context.
-     - Every top-level test, because the channel model interleaves the beats of all open reads. Soft reads are not built yet
+     - Every top-level test, because the channel model interleaves the beats of all open reads, hard and soft
    * - 14
      - A read timeout ends job A and frees its context. Job B takes the context, and A's late plane matches B's read tag, decodes with a valid CRC and completes B with A's data.
      - high
@@ -91,9 +90,9 @@ Where the covering test does not exist yet, the row says so.
      - A job that names a stripe ends FLASH_ERROR on a flash error or timeout, although the other members could rebuild its payload.
      - high
      - With a stripe, a flash error or timeout on any of the job's reads goes to stripe rebuild. FLASH_ERROR is reported only without a stripe.
-     - Not built yet: stripe rebuild comes later. The rule is in the specification and the case in the test plan.
+     - Top-level ``stripe_own_die`` (error beat and timeout on the job's own read)
    * - 16
      - Interleaved soft reads and planes of one to three beats make a strobe beat read a count before an earlier strobe's write-back lands, so strobe counts are lost.
      - medium
      - Each strobe beat is compared with the pending write-backs. The input stalls on a bank conflict and until the write-back lands on a match of slot and row.
-     - Not built yet: the soft-bit assembler comes later. The rule is in the specification and the case in the test plan.
+     - Staging ``conflict`` and ``soft``, top-level ``soft_interleave``

@@ -14,6 +14,7 @@ parallel_suites=(
   "staging:dv/staging/run.sh $build/staging"
   "stripe:dv/stripe/run.sh $build/stripe"
   "soft_dec:dv/soft_dec/run.sh $build/soft_dec"
+  "tracker:dv/tracker/run.sh $build/tracker"
   "top_ent:dv/top/run.sh $build/top_ent ent"
   "top_cli:dv/top/run.sh $build/top_cli cli"
 )

@@ -1655,7 +1655,7 @@ package ks_ref_pkg;
       end else if (differ && acts[0].has_log && other.has_log) begin
         expect_log_either(acts[0].log_code, acts[0].log_info, other.log_code, other.log_info);
         // Staging logs the read's own cause even when recovery takes the timeout first
-        if (ErrReadTimeout inside {acts[0].log_code, other.log_code}) begin
+        if (acts[0].log_code == ErrReadTimeout || other.log_code == ErrReadTimeout) begin
           expect_log_either(other.log_code, other.log_info, acts[0].log_code, acts[0].log_info, 1);
         end
       end else if (differ) begin
