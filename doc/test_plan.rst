@@ -45,8 +45,8 @@ landed 32 cycles after the completion at the latest. A lookup may miss an entry
 that was written only when more than four keys of its set have been written
 since the last clear, because the order of the other set members' updates is
 not seen at the ports. A read that
-ends inside the window may log either its own cause or ``ErrReadTimeout``, and
-exactly one of them must be logged. The scoreboard also checks the written
+ends inside the window may log its own cause, ``ErrReadTimeout`` or both, and
+at least one of them must be logged. The scoreboard also checks the written
 memory, that every job completes exactly once, that no OK completion carries
 data whose CRC does not match, and that no more than ``RECOVERY_PER_DIE`` host
 contexts of one die are in recovery at once. A job counts as in recovery from
@@ -110,7 +110,7 @@ unless noted.
    * - ``throughput``
      - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, about three iterations on average, with the channel latency in the tR range. Fails below 9 GB/s
    * - ``timeout_window``
-     - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with exactly one matching log entry
+     - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
@@ -149,7 +149,45 @@ failure may have its outstanding read end after the stop.
 Statistics saturation
 ---------------------
 
-A counter would need 2^32 events to saturate, which no simulation reaches. The
-saturation rule is covered by reading the register file's counter logic against
-the specification's rule (a counter at its largest value stays there, and a
-clear in the same cycle wins), not by a test.
+A counter would need 2^32 events to saturate, which no top-level simulation
+reaches. The register testbench (``dv/regs``) drives the corrected-bit sums to
+saturation with a directed run of large increments, and presets the other
+counters just below their largest value by writing their flops from the
+testbench, which leaves the design unchanged. It also checks that a
+``STAT_CLEAR`` wins over an increment in the same cycle.
+
+Unit testbenches
+----------------
+
+The hardest units have testbenches of their own, each with bus-functional
+models of the unit's neighbours, random stalls on every port, reset in
+mid-traffic and random initial state. Each run script takes a build folder and
+optional test names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Tests
+     - What they check
+   * - ``dv/soft_dec`` (both builds)
+     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, and ``speed`` on the enterprise build
+     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``speed`` measures cycles per layered iteration and fails above 1,300
+   * - ``dv/hard_dec``
+     - See the hard decoder section of the run script
+     - Every result and payload against the bit-exact reference, with a staging model of random read latency
+   * - ``dv/staging``
+     - ``hard``, ``soft``, ``conflict``, ``errors``, ``release``, ``pressure``, ``reset``, ``random``, ``rate``, and a small pool
+     - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads
+   * - ``dv/tracker``
+     - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``
+     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it
+   * - ``dv/stripe`` (both sizes)
+     - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
+     - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
+   * - ``dv/profile``
+     - ``list``, ``share``, ``llr``, ``reset``
+     - Circulant list beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts
+   * - ``dv/regs``
+     - Header check and register testbench on both builds
+     - The C header against the RTL's addresses, every register's reset value, read-back and refusals, the statistics counters

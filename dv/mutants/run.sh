@@ -4,7 +4,9 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 here=$root/dv/mutants
-out=${1:?usage: dv/mutants/run.sh OUT_DIR}
+out=${1:?usage: dv/mutants/run.sh OUT_DIR [ID...]}
+shift
+chosen=" $* "
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 table=$here/mutants.tsv
@@ -14,6 +16,9 @@ build_jobs=$(($(nproc) / jobs))
 ((build_jobs > 2)) && build_jobs=2
 run_limit=${MUTANT_RUN_LIMIT:-600}
 hard_dec_cycles=400000
+soft_dec_cycles=2000000
+tracker_cycles=200000
+stripe_cycles=200000
 
 # Check the tools and inputs, failing on any that is absent
 for tool in verilator python3; do
@@ -65,10 +70,11 @@ build_model() {
         --top-module tb_hard_dec
       ;;
     top)
-      verilator "${vflags[@]}" -Irtl/lib -Idv/top -f rtl/ks_ldpc_ent.f \
-        dv/ref/ks_ref_code_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
-        dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_axi_mem.sv \
-        dv/tb/ks_tb_chan.sv dv/top/tb_top.sv --top-module tb_top
+      verilator "${vflags[@]}" --timescale 1ps/1ps -Irtl/lib -Idv/top -f rtl/ks_ldpc_ent.f \
+        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_tb_pkg.sv \
+        dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
+        dv/ref/ks_ref_stripe_pkg.sv dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv \
+        dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/top/tb_top.sv --top-module tb_top
       ;;
     lib)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib dv/lib/ks_lib_tb_pkg.sv \
@@ -80,6 +86,20 @@ build_model() {
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib -DKS_ASAP7_MACROS \
         dv/lib/ks_lib_tb_pkg.sv rtl/lib/ks_*.sv syn/asap7/models/*.sv dv/lib/ks_fifo_test.sv \
         dv/lib/ks_ram_check.sv dv/lib/ks_ram_test.sv dv/lib/ks_ram_tb.sv --top-module ks_ram_tb
+      ;;
+    soft_dec)
+      verilator "${vflags[@]}" -Irtl/lib -GLANES=32 -GMAX_Z=128 -f rtl/soft_dec/ks_soft_dec.f \
+        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/soft_dec/tb_soft_dec.sv \
+        --top-module tb_soft_dec
+      ;;
+    tracker)
+      verilator "${vflags[@]}" -Irtl/lib rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_fifo.sv \
+        rtl/tracker/ks_tracker.sv dv/tracker/tb_tracker.sv --top-module tb_tracker
+      ;;
+    stripe)
+      verilator "${vflags[@]}" -Irtl/lib -GHOST_CTX=64 -GMEMBER_CTX=4 -GNUM_DIES=32 -GMAX_Z=128 \
+        rtl/ks_pkg.sv rtl/lib/ks_fifo.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_ram_1r1w.sv \
+        rtl/lib/ks_crc32.sv rtl/stripe/ks_stripe.sv dv/stripe/tb_stripe.sv --top-module tb_stripe
       ;;
     *)
       echo "unknown model $model"
@@ -137,6 +157,24 @@ run_test() {
         echo fail
       fi
       ;;
+    soft_dec | tracker | stripe)
+      # A mutant that hangs ends at the testbench cycle watchdog, which is a kill
+      case $suite in
+        soft_dec) seed=31 cycles=$soft_dec_cycles ;;
+        tracker) seed=7 cycles=$tracker_cycles ;;
+        stripe) seed=301 cycles=$stripe_cycles ;;
+      esac
+      timeout "$run_limit" "$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+        +cases=dv/tests/cases +test="$test" +seed="$seed" +cycles="$cycles" >"$log" 2>&1
+      rc=$?
+      ((rc == 124)) && { echo timeout; return; }
+      if ((rc == 0)) && grep -qE "^$test: [0-9]+ passed, 0 failed" "$log" &&
+        ! grep -qE "%Error|Assertion failed" "$log"; then
+        echo pass
+      else
+        echo fail
+      fi
+      ;;
     *)
       echo "unknown suite $suite" >"$log"
       echo error
@@ -146,11 +184,11 @@ run_test() {
 
 # Copy the product tree, leaving the product untouched
 copy_tree() {
-  local dest=$1
+  local source=$1 dest=$2
   rm -rf "$dest"
   mkdir -p "$dest/syn"
-  cp -r "$root/rtl" "$root/dv" "$dest/"
-  cp -r "$root/syn/asap7" "$dest/syn/"
+  cp -r "$source/rtl" "$source/dv" "$dest/"
+  cp -r "$source/syn/asap7" "$dest/syn/"
 }
 
 # Apply one row to a copied file at its line, or at the only line holding the
@@ -181,10 +219,13 @@ mutant() {
   rm -rf "$dir"
   mkdir -p "$dir"
   start=$SECONDS
-  copy_tree "$tree"
+
+  # Mutate a copy of the baseline snapshot, so that edits made to the working
+  # tree during the run cannot reach the mutants
+  copy_tree "$out/baseline/tree" "$tree"
   if ! apply_row "$tree/$file" "$line" "$old" "$new"; then
     status="line gone"
-  elif ! cmp -s "$root/$file" "$tree/$file" &&
+  elif ! cmp -s "$out/baseline/tree/$file" "$tree/$file" &&
     build_model "$tree" "$(model_of "$suite" "$test")" "$obj" "$build_jobs" \
       >"$dir/build.log" 2>&1; then
     build_time=$((SECONDS - start))
@@ -207,7 +248,7 @@ mutant() {
     "$build_time" "$run_time"
 }
 export -f model_of build_model run_test copy_tree apply_row mutant
-export root out run_limit hard_dec_cycles build_jobs
+export root out run_limit hard_dec_cycles soft_dec_cycles tracker_cycles stripe_cycles build_jobs
 
 # Read the admitted units, the waivers and the table
 mapfile -t admitted < <(sed -e 's/#.*//' -e 's/[[:space:]]//g' "$here/ci_units.txt" | grep -v '^$')
@@ -216,25 +257,52 @@ rows=()
 not_run=0
 while IFS=$'\t' read -r id unit file line _ old new _ test _; do
   [[ $id == id || $id == \#* || -z $id ]] && continue
-  if [[ " ${admitted[*]} " == *" $unit "* ]]; then
+
+  # Named rows run whether or not their unit is admitted
+  if [[ $chosen != "  " && $chosen != *" $id "* ]]; then
+    continue
+  elif [[ $chosen != "  " || " ${admitted[*]} " == *" $unit "* ]]; then
     rows+=("$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"${test%%:*}"$'\t'"${test#*:}")
   else
     echo "$id $unit not run (unit not admitted to CI)"
     not_run=$((not_run + 1))
   fi
 done <"$table"
+
+# Count a named row that the table lacks as failed
+missing=0
+for id in $chosen; do
+  if ! printf '%s\n' "${rows[@]}" | grep -q "^$id"$'\t'; then
+    echo "$id is not in the table"
+    missing=$((missing + 1))
+  fi
+done
 echo "== ${#rows[@]} admitted rows, $not_run not run, $jobs at a time"
+if ((${#rows[@]} == 0)); then
+  echo "no rows to run"
+  echo "0 passed, $((missing + 1)) failed"
+  exit 1
+fi
 
 # Check every test on the unmutated tree first, so that a kill means something
 start=$SECONDS
 base=$out/baseline
-copy_tree "$base/tree"
+copy_tree "$root" "$base/tree"
+rm -f "$base"/*.built
 mapfile -t pairs < <(printf '%s\n' "${rows[@]}" | cut -f7,8 | sort -u | tr '\t' ':')
+mapfile -t models < <(for pair in "${pairs[@]}"; do model_of "${pair%%:*}" "${pair#*:}"; done |
+  sort -u)
+
+# Build the baseline models side by side, the same number at a time as the mutants
+echo "== baseline builds of ${models[*]}, $jobs at a time"
+printf '%s\n' "${models[@]}" | xargs -P "$jobs" -n 1 bash -c \
+  'build_model "$1/tree" "$3" "$1/$3" "$2" >"$1/$3.log" 2>&1 && touch "$1/$3.built"' \
+  _ "$base" "$build_jobs"
 bad_pairs=" "
-for model in $(for pair in "${pairs[@]}"; do model_of "${pair%%:*}" "${pair#*:}"; done | sort -u); do
-  echo "== baseline build of $model"
-  built=1
-  build_model "$base/tree" "$model" "$base/$model" "$jobs" >"$base/$model.log" 2>&1 || built=0
+for model in "${models[@]}"; do
+  built=0
+  [[ -f $base/$model.built ]] && built=1
+  ((built)) || echo "baseline build of $model failed, log $base/$model.log"
   for pair in "${pairs[@]}"; do
     suite=${pair%%:*}
     test=${pair#*:}
@@ -261,7 +329,7 @@ elapsed=$((SECONDS - start))
 
 # Tally, a killed mutant being a pass
 passed=0
-failed=0
+failed=$missing
 waived_count=0
 built=0
 build_total=0

@@ -45,7 +45,10 @@ module tb_profile;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Enter reset with an edge, so the checks of the design see it at the first clock
+  initial rst_n = 1'b0;
   longint unsigned cycle = 0;
 
   always #1 clk = !clk;

@@ -193,7 +193,6 @@ module ks_tracker
 
   always_comb begin
     hit_index = '0;
-    victim = '0;
     for (int unsigned w = 0; w < TrackerWays; w++) begin
       hit_way[w]  = b_line.way[w].valid && b_line.way[w].tag == b_tag_q;
       free_way[w] = !b_line.way[w].valid;
@@ -204,8 +203,10 @@ module ks_tracker
       end
     end
 
-    // Allocate the lowest invalid way, else the least recently used
-    for (int unsigned w = TrackerWays; w > 0; w--) begin
+    // Allocate the lowest invalid way, else the least recently used. The ages
+    // are a permutation, so the last way is the oldest when no other way is.
+    victim = way_index_t'(TrackerWays - 1);
+    for (int unsigned w = TrackerWays - 1; w > 0; w--) begin
       if (b_line.age[w-1] == Oldest) begin
         victim = way_index_t'(w - 1);
       end

@@ -1,0 +1,21 @@
+# Unit constraints
+
+current_design $::env(DESIGN_NAME)
+
+# Clock at 425 MHz, in ps
+set clk_period 2353
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# Budget 30 percent of the period outside the unit on every data port
+set io_max [expr {$clk_period * 0.30}]
+set io_min [expr {$clk_period * 0.05}]
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $io_max -clock clk_i $data_inputs
+set_input_delay -min $io_min -clock clk_i $data_inputs
+set_output_delay -max $io_max -clock clk_i [all_outputs]
+set_output_delay -min $io_min -clock clk_i [all_outputs]
+
+# Leave rst_ni untimed before placement, because its tree is buffered only
+# during placement and the unbuffered fanout would dominate every report.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,108 @@
+# Synthesis
+
+The synthesis flow runs the stock OpenROAD flow scripts on ASAP7 up to the
+synthesized netlist and times that netlist with OpenSTA at the slow corner
+(WC) at 425 MHz (2,353 ps). It covers each unit on its own, the client build
+whole and the enterprise top with its decoders as black boxes. Layout is not
+part of it.
+
+You need the OpenROAD flow scripts with `FLOW_HOME` pointing at their `flow`
+folder, Yosys with `read_slang`, and Python 3.
+
+## Running it
+
+| Target | What it runs | Time on a loaded 8-core machine |
+|---|---|---|
+| `make synth` | Every unit in `syn/flow/units.txt` marked `flat`, two at a time, then one summary table | about three hours |
+| `make syn-soft-dec` | The soft decoder alone | about 30 minutes |
+| `make syn-hard-dec-blocks` | The hard decoder with its hierarchy kept, and its cells split by sub-block | about 50 minutes |
+| `make syn-hard-dec` | The older flat run of the hard decoder in `syn/hard_dec` | about 30 minutes |
+
+You can name units directly, for example
+`syn/flow/run.sh build/syn tracker staging`. `KS_SYN_JOBS` sets how many
+units run at once (2 by default). Each unit gets its own folder under the
+build folder, with `synth.log`, `timing.log` and the flow's `logs`, `reports`
+and `results`.
+
+## Units
+
+`syn/flow/units.txt` lists each unit with its top module, its sources (globs
+or a `.f` list), top-level parameters, black boxes and whether its hierarchy
+is kept. The package and the library are always read first. Parameters that
+are not listed take the module defaults, which are the enterprise build's.
+Every RAM behind `ks_ram_sp` or `ks_ram_1r1w` is mapped to the `fakeram7` and
+`fakeregfile` macros (`KS_ASAP7_MACROS`).
+
+The enterprise top is synthesized with `ks_hard_dec` and `ks_soft_dec` as
+black boxes, because the whole design with three hard decoders takes longer
+than a working session to map. The decoders are timed in their own runs. A
+black box is linked into the netlist as an empty module, so the paths into and
+out of it are not timed in the top run.
+
+## Constraints
+
+`syn/flow/constraint.sdc` is used for every unit. Every data input and output
+gets 30 percent of the period as external delay (5 percent as minimum delay).
+`rst_ni` is false-pathed, and the timing script leaves every asynchronous set
+and reset pin untimed, because before placement the reset tree is not buffered
+and its fanout would dominate every report. This matters in a build top, where
+the reset reaches the flops through the reset synchronizer. No other exception
+is set.
+
+## Reading the results
+
+`summary.txt` in the build folder holds one row per unit: cells, macros, worst
+slack and failing endpoints. For each failing endpoint it lists the worst path
+of each distinct start and end register pair with the RTL lines that assign
+them. Full path reports are in each unit's `reports/asap7/<unit>/base/timing_paths.rpt`.
+The run fails when a unit does not synthesize, a timing report lacks a
+section, or a line of it cannot be parsed.
+
+The hard decoder breakdown (`blocks.txt`) counts the cells of each kept module
+and splits the core and the frame sets by the fan-in cone of their registers:
+the syndrome banks (`synd_q`), the delta bank (`delta_q`), the counters
+(`unsat_q`, `differ_q` and the popcounts) and the syndrome row select in
+front of the inverse shifters. A cell shared by two cones is counted once, in
+the first of that list.
+
+## Results
+
+These figures come from `syn/flow/run.sh`, unit by unit, with two units running
+at once. None of them has a failing endpoint. The staging and soft decoder rows
+were taken before the last changes to those units, so rerun them before you
+quote them.
+
+| Unit | Cells | Macros | Worst slack (ps) | Endpoints |
+|---|---|---|---|---|
+| `ks_hard_dec` (256 lanes) | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_soft_dec` (128 lanes) | 300,617 | 195 | +281.5 | 50,700 |
+| `ks_staging` (272 slots, with `ks_softbit`) | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
+| `ks_recovery` | 104,402 | 65 | +200.9 | 22,309 |
+| `ks_regs` | 28,812 | 0 | +1,202.5 | 4,684 |
+| `ks_intake` | 23,533 | 6 | +1,130.5 | 4,970 |
+| `ks_postdec` | 23,152 | 0 | +748.9 | 4,014 |
+| `ks_stripe` | 20,498 | 8 | +1,043.7 | 3,809 |
+| `ks_profile` | 15,607 | 27 | +735.2 | 3,980 |
+| `ks_tracker` | 7,563 | 32 `fakeregfile_128x64` | +368.1 | 2,929 |
+| `ks_ldpc_cli` (client build whole) | 683,840 | 272 | +371.6 | 115,158 |
+| `ks_ldpc_ent`, decoders as black boxes | 452,572 | 321 | +322.5 | 109,319 |
+
+The client build took 64 minutes to synthesize.
+
+The hard decoder with its hierarchy kept has 332,389 cells and 44 macros, split
+as follows (`make syn-hard-dec-blocks`).
+
+| Sub-block | Cells | Share |
+|---|---|---|
+| Shifters (12 `ks_cshift`) | 94,649 | 28.5% |
+| Syndrome banks | 85,798 | 25.8% |
+| Counters (unsatisfied checks, decisions, popcounts, weights) | 33,822 | 10.2% |
+| Delta bank | 33,734 | 10.1% |
+| Syndrome row select | 21,658 | 6.5% |
+| Decoder control (frame set ports, results) | 20,236 | 6.1% |
+| FIFOs | 16,695 | 5.0% |
+| Loader | 9,165 | 2.8% |
+| Core control | 7,911 | 2.4% |
+| Unloader | 4,519 | 1.4% |
+| RAM wrapper output muxes | 2,990 | 0.9% |
+| Column map fetch | 1,210 | 0.4% |
