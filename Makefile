@@ -53,9 +53,8 @@ syn-soft-dec:
 syn-hard-dec-blocks:
 	syn/flow/run.sh $(BUILD_DIR)/synth hard_dec_blocks
 
-# Synthesize the hard decoder alone for ASAP7 and time it at 425 MHz (about 30 minutes)
 syn-hard-dec:
-	syn/hard_dec/run.sh $(BUILD_DIR)/syn
+	syn/flow/run.sh $(BUILD_DIR)/synth hard_dec
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -16,7 +16,7 @@ folder, Yosys with `read_slang`, and Python 3.
 | `make synth` | Every unit in `syn/flow/units.txt` marked `flat`, two at a time, then one summary table | about three hours |
 | `make syn-soft-dec` | The soft decoder alone | about 30 minutes |
 | `make syn-hard-dec-blocks` | The hard decoder with its hierarchy kept, and its cells split by sub-block | about 50 minutes |
-| `make syn-hard-dec` | The older flat run of the hard decoder in `syn/hard_dec` | about 30 minutes |
+| `make syn-hard-dec` | The hard decoder alone, flat | about 30 minutes |
 
 You can name units directly, for example
 `syn/flow/run.sh build/syn tracker staging`. `KS_SYN_JOBS` sets how many
