@@ -182,8 +182,9 @@ found by a probe or a review, with its reason.
   killed by their tests (`make mutants`, run in `make test`). The six rows of
   the soft decoder, tracker and stripe unit were drawn and committed before
   their first run.
-- `make lint elab test` took about 25 minutes for the suites and about 25 more
-  for the mutants on a loaded 8-core machine, over the aim of 20 minutes in
-  all.
+- `make lint elab test` took 33 minutes 44 seconds from a clean clone on an
+  8-core machine (5,857 checks passed, 0 failed), over the aim of 20 minutes.
+  The mutants take about 15 minutes of it, because a top-level row rebuilds
+  the whole top.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`); `make lint` checks the RTL separately.
