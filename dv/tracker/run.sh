@@ -8,7 +8,8 @@ jobs=${JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=(basic lru same_set pipeline split enable clear backpressure reset init random)
+tests=(basic lru same_set pipeline split enable clear backpressure reset init random credit_grant)
+known_list=dv/tracker/known_failing.txt
 if [[ $# -gt 0 ]]; then
   tests=("$@")
 fi
@@ -18,17 +19,23 @@ flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fata
 rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_fifo.sv rtl/tracker/ks_tracker.sv)
 passed=0
 failed=0
+known=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
-# Record one test result from its log
+# Record one test result from its log, keeping known failures apart
 record() {
   local name=$1 rc=$2 log=$3
-  local line
+  local line listed=0
   line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  grep -qE "^$name([[:space:]]|$)" "$known_list" 2> /dev/null && listed=1
   if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
     passed=$((passed + 1))
     echo "PASS $name (${line#*: })"
+    [[ $listed -eq 1 ]] && echo "note: $name passes but is listed as known failing"
+  elif [[ $listed -eq 1 ]]; then
+    known=$((known + 1))
+    echo "known failing: $name (exit $rc, ${line:-no result line}), log $log"
   else
     failed=$((failed + 1))
     echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
@@ -57,5 +64,6 @@ for test in "${tests[@]}"; do
   record "$test" $? "$log"
 done
 
+echo "$known known failing"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -631,6 +631,56 @@ module tb_tracker;
     drain(500);
   endtask
 
+  // Updates offered while lookups wait on a full answer queue. The grant is
+  // then with the update port, so each update must be taken in the first
+  // cycle that it is offered.
+  task automatic test_credit_grant();
+    trk_update_t keys[$];
+    int unsigned ready_cycles = 0;
+    int unsigned waits = 0;
+    for (int i = 0; i < 12; i++) keys.push_back(random_update());
+    stall  = 100;
+    lk_gap = 0;
+    up_gap = 0;
+    for (int i = 0; i < 8; i++) send_lookup(keys[i]);
+    wait_cycles(60);
+    tb_check(expected.size() == 4 && lk_valid && !lk_ready, $sformatf(
+             "four answers held and a lookup waiting, %0d held", expected.size()));
+
+    // Sample the update port while no update is offered
+    repeat (20) begin
+      @(negedge clk);
+      if (up_ready) ready_cycles++;
+    end
+    $display("[%0d] up_ready_o high in %0d of 20 cycles with lookups held back", cycle,
+             ready_cycles);
+    tb_check(ready_cycles == 20, $sformatf(
+             "grant with the update port while lookups wait on answers, ready in %0d of 20 cycles",
+             ready_cycles));
+
+    // Offer updates one at a time and count the cycles each waits
+    for (int i = 8; i < 12; i++) begin
+      int unsigned wait_now = 0;
+      @(negedge clk);
+      send_update(keys[i]);
+      @(negedge clk);
+      while (up_valid) begin
+        if (!up_ready) wait_now++;
+        @(negedge clk);
+      end
+      $display("[%0d] update %0d taken after %0d wait cycles", cycle, i - 8, wait_now);
+      waits += wait_now;
+      repeat (3) @(negedge clk);
+    end
+    tb_check(waits == 0, $sformatf(
+             "four updates taken in their first offered cycle, %0d wait cycles in all", waits));
+    tb_check(lk_valid && !lk_ready, "lookups still held back");
+    stall = 0;
+    drain(500);
+    foreach (keys[i]) send_lookup(keys[i]);
+    drain(500);
+  endtask
+
   // Reset in mid-traffic and a transfer in the first cycle after it
   task automatic test_reset();
     trk_update_t keys[$];
@@ -763,6 +813,7 @@ module tb_tracker;
       "enable": test_enable();
       "clear": test_clear();
       "backpressure": test_backpressure();
+      "credit_grant": test_credit_grant();
       "reset": test_reset();
       "init": test_init();
       "random": test_random();
