@@ -44,6 +44,7 @@ tests=(
   "rec_steps 142"
   "valley_edges 143"
   "valley_start 150"
+  "valley_wide 151"
   "fairness 144"
   "rec_flash_errors 145"
   "soft_settings 146"

@@ -576,6 +576,53 @@ class rec_tests extends top_tests;
     check_idle("valley_start");
   endtask
 
+  // Valley moves of the largest step over the whole offset range
+  static task test_valley_wide();
+    int from;
+    int middle;
+    int zero_page[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+    int low_page[8] = '{-8, 0, 0, 0, 0, 0, 0, 0};
+    bit minus_end;
+    bit plus_end;
+    bit upward;
+    start_recovery();
+    from = first_tag();
+
+    // From 0 both probes land inside [-128, 127], at -127 and 127
+    note("valley_wide: step 127 over [-128, 127] from 0");
+    set_retry(PageValley, zero_page);
+    set_policy(.step(127), .offset_min(-128), .offset_max(127));
+    set_die(DieValley, 3.0, -16.0);
+    for (int i = 0; i < 3; i++) void'(submit_at(1, "z32", i, DieValley, new_group(), PageValley));
+    wait_jobs(600_000, "valley wide from 0");
+    middle = first_tag();
+
+    // From -8 the downward probe would leave the range, so the first valley read is at 119
+    note("valley_wide: step 127 from -8");
+    set_retry(PageValley, low_page);
+    set_die(DieValley, 3.0, -24.0);
+    for (int i = 0; i < 3; i++)
+      void'(submit_at(1, "z32", 3 + i, DieValley, new_group(), PageValley));
+    wait_jobs(600_000, "valley wide from -8");
+
+    // Check the first valley read of every job
+    minus_end = 0;
+    plus_end = 0;
+    upward = 0;
+    for (int t = from; t < first_tag(); t++) begin
+      foreach (jobs[t].read_steps[r]) begin
+        if (jobs[t].read_steps[r] != StepValley || jobs[t].reads.size() <= r) continue;
+        if (t < middle && jobs[t].reads[r].r.req.offsets == all_offsets(-127)) minus_end = 1;
+        if (t < middle && jobs[t].reads[r].r.req.offsets == all_offsets(127)) plus_end = 1;
+        if (t >= middle && jobs[t].reads[r].r.req.offsets == all_offsets(119)) upward = 1;
+      end
+    end
+    require(minus_end && plus_end, "valley probes of step 127 reach -127 and 127 from 0");
+    require(upward, "a valley search from -8 with step 127 probes upward to 119");
+    set_policy();
+    check_idle("valley_wide");
+  endtask
+
   // Per-die fairness with one place per die, the rest in order of failure
   static task test_fairness();
     desc_t held[$];

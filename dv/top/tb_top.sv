@@ -780,6 +780,7 @@ module tb_top;
   `KS_REC_TEST(rec_steps)
   `KS_REC_TEST(valley_edges)
   `KS_REC_TEST(valley_start)
+  `KS_REC_TEST(valley_wide)
   `KS_REC_TEST(fairness)
   `KS_REC_TEST(rec_flash_errors)
   `KS_REC_TEST(soft_settings)
