@@ -124,6 +124,8 @@ unless noted.
      - A valley walk that stops at each end of an offset range of [-8, 8], one that stops with one read left under a budget of 6, and a budget of 8 where the retry step stops after two reads
    * - ``valley_start``
      - A retry entry at the low end of an offset range of [-8, 8] that scores better than the first read, so that the valley search must probe upward first (its first valley read at -6 with a step of 2)
+   * - ``valley_wide``
+     - A valley step of 127 over the full offset range [-128, 127]. From a best point of 0 both probes are read, at -127 and 127. From a retry entry at -8 the downward probe would leave the range, so the first valley read is at 119
    * - ``fairness``
      - ``RECOVERY_PER_DIE`` = 1: one host context of a die in recovery at a time, failures of one die served in order, and two dies recovering at once
    * - ``rec_flash_errors``
@@ -193,8 +195,8 @@ reset.
      - ``hard``, ``soft``, ``conflict``, ``errors``, ``release``, ``pressure``, ``reset``, ``random``, ``rate``, and a small pool
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads
    * - ``dv/tracker``
-     - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``
-     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it
+     - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``
+     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. It fails on the current RTL and is listed in ``dv/tracker/known_failing.txt``, which the run script reads as the top-level run script reads its own list
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
