@@ -59,8 +59,10 @@ class Layers:
             self.rows.append(bits)
 
 
-def soft_decode(profile, layers, index, strobes, llr, limit, factor):
-    """Integer layered min-sum per the exact rule.
+def soft_decode(profile, layers, index, strobes, llr, limit, factor,
+                min_max=MIN_MAX):
+    """Integer layered min-sum per the exact rule, or with another clip of
+    the magnitudes when min_max is given.
 
     Returns (converged, iterations, corrected, weight, decisions)."""
     llr = np.array(llr, np.int64)
@@ -85,14 +87,14 @@ def soft_decode(profile, layers, index, strobes, llr, limit, factor):
             if np.bitwise_xor.reduce(seen < 0, axis=0).any():
                 clean = False
             q = np.clip(seen - old, -APP_MAX, APP_MAX)
-            size = np.minimum(np.abs(q), MIN_MAX)
+            size = np.minimum(np.abs(q), min_max)
             first = np.argmin(size, axis=0)
             lane = np.arange(size.shape[1])
             m1 = size[first, lane]
             rest = size.copy()
             rest[first, lane] = 1 << 20
             m2 = rest.min(axis=0) if size.shape[0] > 1 else np.full_like(
-                m1, MIN_MAX)
+                m1, min_max)
             negative = q < 0
             product = np.bitwise_xor.reduce(negative, axis=0)
             magnitude = np.broadcast_to(norm(m1, factor), q.shape).copy()
@@ -255,6 +257,32 @@ def wrong_frames(profile, layers, encoder, words, rng, count):
     return out
 
 
+def clip_frames(profile, layers, words, rng, count):
+    """Soft reads whose result changes when |Q| is clipped at 127 instead of 63.
+
+    The clip changes a message only below N = 8, and even there it seldom
+    changes a result, so the frames are searched for."""
+    out = []
+    for trial in range(20000):
+        if len(out) == count:
+            break
+        factor = [7, 6, 5][trial % 3]
+        sigma = [0.42, 0.46, 0.5][(trial // 3) % 3]
+        cw_index = trial % len(words)
+        index = soft_read(words[cw_index], 7, sigma, rng)
+        wide = soft_decode(profile, layers, index, 7, LLR7, DEFAULT_LIMIT,
+                           factor, 127)
+        line, planes, (conv, x) = record(profile, layers, cw_index, index, 7,
+                                         LLR7, DEFAULT_LIMIT, factor)
+        exact = soft_decode(profile, layers, index, 7, LLR7, DEFAULT_LIMIT,
+                            factor)
+        if exact[:4] != wide[:4]:
+            out.append((line, planes))
+    if len(out) < count:
+        sys.exit(f"{profile.name}: only {len(out)} clip frames")
+    return out
+
+
 def main():
     here = pathlib.Path(__file__).resolve().parent
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -317,6 +345,13 @@ def main():
                               np.random.default_rng(31), 4)
         write_frames(out / f"soft_{name}_wrong.sfr", profile, frames)
         print(f"{name}: {len(frames)} wrong-codeword frames", flush=True)
+
+    # Frames whose result depends on the clip of |Q| at 63
+    profile, _, words = profiles["z32"]
+    frames = clip_frames(profile, Layers(profile), words,
+                         np.random.default_rng(41), 6)
+    write_frames(out / "soft_z32_clip.sfr", profile, frames)
+    print(f"z32: {len(frames)} clip frames", flush=True)
 
 
 if __name__ == "__main__":
