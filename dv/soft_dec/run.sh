@@ -82,6 +82,7 @@ for entry in "${all_builds[@]}"; do
   [[ " $wanted " == *" $name "* ]] || continue
   list=("${tests[@]}")
   [[ $name == ent ]] && list+=(speed)
+  list+=(norm_low clip)
 
   # Keep the tests named on the command line
   if (($# > 0)); then

@@ -1065,6 +1065,43 @@ module tb_soft_dec #(
     check_quiet(100);
   endtask
 
+  // Factors below 8 / 16, the only ones at which the clip of |Q| at 63 changes a message
+  task automatic test_norm_low();
+    int unsigned factors[6] = '{7, 6, 5, 4, 3, 2};
+    load_profile(0, "z32", 8'd1);
+    load_profile(1, "z48", 8'd2);
+    foreach (factors[i]) begin
+      set_settings(DefaultLimit, factors[i]);
+      $display("[%0d] normalization %0d / 16", cycle, factors[i]);
+      for (int unsigned n = 0; n < 16; n++) send(n % 2, n + 16 * i, (n % 4 == 3) ? 3 : 7, 2 + 2 * n);
+      drain(6000000);
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
+  // Frames whose result changes if |Q| is clipped at 127 instead of 63
+  task automatic test_clip();
+    ref_soft_set set = ref_load_soft({cases_dir, "/soft_z32_clip.sfr"});
+    load_profile(0, "z32", 8'd60);
+    foreach (set.frames[k]) begin
+      ref_soft_frame sf = set.frames[k];
+      tb_frame f;
+      set_settings(sf.max_iter, sf.norm);
+      $display("[%0d] clip frame %0d at normalization %0d / 16", cycle, k, sf.norm);
+      make_frame(0, sf.cw_index, sf.strobes, 0, f);
+      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      queue_frame(f);
+      drain(4000000);
+      tb_check(f.exp.converged == sf.exp_converged && f.exp.iterations == sf.exp_iterations &&
+                   f.exp.corrected == sf.exp_corrected && f.exp.final_weight == sf.exp_weight,
+               $sformatf("clip frame %0d: model and file agree", k));
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+  endtask
+
   task automatic test_reload();
     gen_t gen_a = 8'd254;
     load_profile(3, "z32", gen_a);
@@ -1358,6 +1395,8 @@ module tb_soft_dec #(
       "wrong": test_wrong();
       "strobes": test_strobes();
       "norm": test_norm();
+      "norm_low": test_norm_low();
+      "clip": test_clip();
       "reload": test_reload();
       "reset": test_reset();
       "random": test_random();
