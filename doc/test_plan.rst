@@ -196,7 +196,7 @@ reset.
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads
    * - ``dv/tracker``
      - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``
-     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. It fails on the current RTL and is listed in ``dv/tracker/known_failing.txt``, which the run script reads as the top-level run script reads its own list
+     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe

@@ -148,7 +148,7 @@ module ks_tracker
   always_comb begin
     if (update_waits && (!lookup_waits || !credit_next || prefer_update_q)) begin
       grant_update = 1'b1;
-    end else if (lookup_waits) begin
+    end else if (lookup_waits && credit_next) begin
       grant_update = 1'b0;
     end else begin
       grant_update = up_ready_q || !credit_next;
@@ -173,7 +173,9 @@ module ks_tracker
     end
   end
 
-  // Form both keys and their sets before the port choice, which arrives late
+  // Form both keys and their sets, and pick one by the registered grant. At
+  // most one ready flop is high, so the grant names the port of any transfer
+  // taken, and the input valids only enable the stage flops and the read.
   key_t lookup_key;
   key_t update_key;
   key_tag_t a_tag;
@@ -181,8 +183,8 @@ module ks_tracker
 
   assign lookup_key = make_key(lk_i.die, lk_i.row, lk_i.page_type, cfg_i.group_shift);
   assign update_key = make_key(up_i.die, up_i.row, up_i.page_type, cfg_i.group_shift);
-  assign a_tag = take_update ? update_key[KeyW-1:SetW] : lookup_key[KeyW-1:SetW];
-  assign a_set = take_update ? fold_key(update_key) : fold_key(lookup_key);
+  assign a_tag = up_ready_q ? update_key[KeyW-1:SetW] : lookup_key[KeyW-1:SetW];
+  assign a_set = up_ready_q ? fold_key(update_key) : fold_key(lookup_key);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -192,7 +194,7 @@ module ks_tracker
     end else begin
       b_valid_q <= take;
       if (take) begin
-        b_op_q   <= take_update ? OpUpdate : OpLookup;
+        b_op_q   <= up_ready_q ? OpUpdate : OpLookup;
         b_drop_q <= drop;
       end
     end
