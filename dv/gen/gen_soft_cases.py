@@ -161,6 +161,49 @@ def dense_profile(name, mb, nb, z, seed, reverse):
     sys.exit(f"{name}: no encodable matrix found")
 
 
+def wide_profile(name, nb, z, seed):
+    """One block row over every column, parity in the last column. With
+    two or more sub-layers a row never waits on the one before, so phase
+    one can run a whole FIFO ahead of phase two."""
+    rng = np.random.default_rng(seed)
+    shifts = rng.integers(0, z, nb - 1)
+    entries = [(0, c, int(shifts[c])) for c in range(nb - 1)]
+    profile = lm.Profile(name, 1, nb, z, entries + [(0, nb - 1, 0)])
+    return profile, gc.Encoder(profile)
+
+
+def light_profile(name, mb, z, seed):
+    """Rows of two and three circulants, and no column shared by two rows
+    in a row, so that short sub-layers follow each other without a stall."""
+    rng = np.random.default_rng(seed)
+    entries = []
+    for row in range(mb):
+        cols = [row] + ([(row + mb // 2) % mb] if row % 2 else [])
+        entries += [(row, c, int(rng.integers(0, z))) for c in cols]
+        entries.append((row, mb + row, 0))
+    profile = lm.Profile(name, mb, 2 * mb, z, entries)
+    return profile, gc.Encoder(profile)
+
+
+def halves_profile(name, mb, nb, z, seed):
+    """Even block rows hold every column of one half and odd rows every
+    column of the other, so neighbouring rows share no column and a column
+    comes back only two rows later."""
+    kb = nb - mb
+    halves = [list(range(kb // 2)) + list(range(kb, nb, 2)),
+              list(range(kb // 2, kb)) + list(range(kb + 1, nb, 2))]
+    for attempt in range(32):
+        rng = np.random.default_rng(seed + 1000 * attempt)
+        entries = [(row, c, int(rng.integers(0, z)))
+                   for row in range(mb) for c in halves[row % 2]]
+        profile = lm.Profile(name, mb, nb, z, entries)
+        try:
+            return profile, gc.Encoder(profile)
+        except ValueError:
+            continue
+    sys.exit(f"{name}: no encodable matrix found")
+
+
 def sparse_profile(name, mb, nb, z, degrees, seed):
     for attempt in range(32):
         profile = gc.build_profile(name, mb, nb, z, degrees,
@@ -317,6 +360,48 @@ def main():
                               np.random.default_rng(31), 4)
         write_frames(out / f"soft_{name}_wrong.sfr", profile, frames)
         print(f"{name}: {len(frames)} wrong-codeword frames", flush=True)
+
+    # Profiles of the phase-one stall tests, with codewords only
+    rng_stall = np.random.default_rng(73)
+    stall = [
+        ("soft_wide_z144", lambda: wide_profile("soft_wide_z144", 152, 144,
+                                                761)),
+        ("soft_wide_z64", lambda: wide_profile("soft_wide_z64", 152, 64,
+                                               771)),
+        ("soft_light_z128", lambda: light_profile("soft_light_z128", 12, 128,
+                                                  781)),
+        ("soft_halves_z32", lambda: halves_profile("soft_halves_z32", 12, 152,
+                                                   32, 791)),
+    ]
+    for name, builder in stall:
+        profile, encoder = builder()
+        profile.write(out / f"{name}.prof", HEADER)
+        words = gc.random_frames(profile, encoder, 8, rng_stall)
+        lm.write_planes(out / f"{name}.cw", HEADER, profile, words)
+        print(f"{name}: {len(profile.entries)} circulants, 8 codewords",
+              flush=True)
+        profiles[name] = (profile, encoder, words)
+
+    # Reads of the halves profile that the exact rule decodes only after
+    # many iterations, so that phase one is far ahead when they turn clean
+    profile, _, words = profiles["soft_halves_z32"]
+    layers = Layers(profile)
+    rng = np.random.default_rng(83)
+    frames = []
+    tries = 0
+    while len(frames) < 6:
+        tries += 1
+        cw_index = tries % len(words)
+        index = soft_read(words[cw_index], 7, 0.44, rng)
+        conv, iterations, _, _, _ = soft_decode(profile, layers, index, 7,
+                                                LLR7, 60, DEFAULT_NORM)
+        if conv and iterations >= 20:
+            line, planes, _ = record(profile, layers, cw_index, index, 7,
+                                     LLR7, 60, DEFAULT_NORM)
+            frames.append((line, planes))
+    write_frames(out / "soft_halves_z32.slow.sfr", profile, frames)
+    print(f"soft_halves_z32: {len(frames)} slow frames of {tries} reads",
+          flush=True)
 
 
 if __name__ == "__main__":

@@ -11,7 +11,7 @@ build=$(cd "$build" && pwd)
 # Builds as name, LANES and MAX_Z; SOFT_BUILDS picks some of them
 all_builds=("ent 128 256" "cli 32 128")
 wanted=${SOFT_BUILDS:-ent cli}
-tests=(profiles mixed xchk limits fail wrong strobes norm reload reset random)
+tests=(profiles mixed xchk limits fail wrong strobes norm reload reset random credit held flush)
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint
   -Wno-style -Irtl/lib --build-jobs 2 --coverage-line --coverage-user dv/coverage/rtl_only.vlt)
 refs=(dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv)

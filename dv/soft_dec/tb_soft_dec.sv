@@ -701,6 +701,73 @@ module tb_soft_dec #(
   ))
   else tb_fail("payload beat dropped or changed while stalled");
 
+  // Phase-one stalls, watched inside the decoder. The watch keeps its own
+  // count of edges in the FIFO and of sub-layer results not yet taken, and
+  // checks that no edge passes either limit. The behavioural model has no
+  // such insides, so its self-check skips the watch.
+  localparam int unsigned EdgeFifoDepth = 160;
+
+  int unsigned credit_stalls;
+  int unsigned held_stalls;
+  int unsigned held_only;
+  int unsigned behind_load;
+  int unsigned max_edges;
+
+`ifndef KS_SOFT_MODEL
+  int unsigned edges_in_fifo;
+  int unsigned results_open;
+  bit next_loaded;
+  int unsigned last_fifo_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_in_fifo = 0;
+      results_open  = 0;
+      next_loaded   = 0;
+    end else begin
+      automatic bit offered = u_dut.edge_valid && !u_dut.flush_q && !u_dut.edge_head.syndrome;
+      automatic bit issued = offered && u_dut.edge_ready;
+      automatic bit last_offered = offered && u_dut.edge_head.last;
+
+      // Edge FIFO full: a decode edge must wait
+      if (offered && edges_in_fifo == EdgeFifoDepth) begin
+        credit_stalls++;
+        if (u_dut.edge_ready)
+          tb_fail($sformatf("decode edge issued with %0d edges in the FIFO", edges_in_fifo));
+      end
+
+      // Result register taken: the last edge of the next sub-layer must wait
+      if (last_offered && results_open != 0) begin
+        held_stalls++;
+        if (!u_dut.u_read.hazard && edges_in_fifo < EdgeFifoDepth) held_only++;
+        if (u_dut.edge_ready)
+          tb_fail("last edge of a sub-layer issued while the previous result waits");
+      end
+
+      // Next frame loaded while the discarded work of the last one drains
+      if (u_dut.load_done && u_dut.flush_q) next_loaded = 1;
+      if (next_loaded && !u_dut.flush_q) next_loaded = 0;
+      if (next_loaded) begin
+        behind_load++;
+        if (u_dut.write_app_we) tb_fail("APP written by discarded work after the next frame loaded");
+        if (u_dut.edge_valid && !u_dut.flush_q)
+          tb_fail("next frame started before the discarded work drained");
+        if (u_dut.fifo_count > last_fifo_count)
+          tb_fail("edge FIFO grew while discarded work drained");
+      end
+      last_fifo_count = u_dut.fifo_count;
+
+      edges_in_fifo = edges_in_fifo + issued - u_dut.fifo_pop;
+      if (edges_in_fifo > max_edges) max_edges = edges_in_fifo;
+      results_open = results_open + (issued && u_dut.edge_head.last) -
+          (u_dut.done_valid && u_dut.done_ready);
+      if (u_dut.core_start && (edges_in_fifo != 0 || results_open != 0))
+        tb_fail($sformatf("frame started with %0d edges and %0d results left", edges_in_fifo,
+                          results_open));
+    end
+  end
+`endif
+
   // Test helpers
   function automatic bit fits(string name);
     return profiles.exists(name) && profiles[name].z <= MAX_Z;
@@ -1180,6 +1247,110 @@ module tb_soft_dec #(
     check_quiet(100);
   endtask
 
+  // Phase one runs a whole FIFO ahead of phase two on one wide block row of
+  // two or more sub-layers, and then waits for credits. The enterprise build
+  // needs Z above 128 for two sub-layers.
+  function automatic string wide_name();
+    return (MAX_Z >= 256) ? "soft_wide_z144" : "soft_wide_z64";
+  endfunction
+
+  task automatic report_stalls();
+    $display("[%0d] credit stalls %0d, held stalls %0d (%0d without a hazard), %0d cycles loaded behind a flush, at most %0d edges in the FIFO",
+             cycle, credit_stalls, held_stalls, held_only, behind_load, max_edges);
+  endtask
+
+  task automatic test_credit();
+    load_profile(0, wide_name(), 8'd5);
+    set_backpressure(100);
+    for (int unsigned limit = 2; limit <= 8; limit += 6) begin
+      set_settings(limit, DefaultNorm);
+      $display("[%0d] iteration limit %0d", cycle, limit);
+      for (int unsigned n = 0; n < 4; n++) send(0, n, (n % 2 == 0) ? 7 : 3, 10 + 15 * n);
+      drain(4000000);
+    end
+    set_backpressure(70);
+    for (int unsigned n = 0; n < 4; n++) send(0, n + 4, 7, 20);
+    drain(4000000);
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+    report_stalls();
+`ifndef KS_SOFT_MODEL
+    tb_check(credit_stalls > 0, $sformatf("decode edges held for FIFO credits in %0d cycles",
+                                          credit_stalls));
+    tb_check(max_edges == EdgeFifoDepth, $sformatf("FIFO filled to %0d of %0d edges", max_edges,
+                                                   EdgeFifoDepth));
+`endif
+  endtask
+
+  // Rows of two or three circulants whose neighbours share no column: the
+  // last edge of a sub-layer arrives before phase two has taken the result
+  // of the one before
+  task automatic test_held();
+    load_profile(0, "soft_light_z128", 8'd6);
+    set_settings(30, DefaultNorm);
+    set_backpressure(100);
+    for (int unsigned n = 0; n < 6; n++) send(0, n, (n % 2 == 0) ? 7 : 3, 20 + 20 * n);
+    drain(2000000);
+    set_backpressure(70);
+    for (int unsigned n = 0; n < 6; n++) send(0, n + 6, 7, 30);
+    drain(2000000);
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+    report_stalls();
+`ifndef KS_SOFT_MODEL
+    tb_check(held_only > 0, $sformatf(
+             "last edges held for the previous result in %0d cycles, %0d with no hazard",
+             held_stalls, held_only));
+`endif
+  endtask
+
+  // A frame whose rows alternate between two column halves lets phase one
+  // run further ahead of phase two with every iteration. When a slow frame
+  // turns clean, the discarded work outlasts its short payload, and the next
+  // frame, on a small profile, is loaded before the drain ends. The slow
+  // reads come from the generator, which picked them by the exact rule.
+  task automatic test_flush();
+    ref_soft_set set = ref_load_soft({cases_dir, "/soft_halves_z32.slow.sfr"});
+    load_profile(0, "soft_halves_z32", 8'd7);
+    load_profile(1, "z32_n8", 8'd8);
+    set_backpressure(100);
+    foreach (set.frames[k]) begin
+      ref_soft_frame sf = set.frames[k];
+      tb_frame f;
+      set_settings(sf.max_iter, sf.norm);
+      make_frame(0, sf.cw_index, sf.strobes, 0, f);
+      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      queue_frame(f);
+      send(1, k, (k % 2 == 0) ? 7 : 3, 10 * k);
+      drain(2000000);
+      if (f.exp.converged != sf.exp_converged || f.exp.iterations != sf.exp_iterations)
+        tb_fail($sformatf("slow frame %0d: model and file disagree", k));
+      $display("[%0d] slow frame %0d decoded in %0d iterations, %0d cycles loaded behind the drain so far",
+               cycle, k, f.got.iterations, behind_load);
+    end
+
+    // Then the same pairs under backpressure
+    set_backpressure(70);
+    foreach (set.frames[k]) begin
+      ref_soft_frame sf = set.frames[k];
+      tb_frame f;
+      make_frame(0, sf.cw_index, sf.strobes, 0, f);
+      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      queue_frame(f);
+      send(1, k + 6, 7, 5);
+    end
+    drain(4000000);
+    set_settings(DefaultLimit, DefaultNorm);
+    check_quiet(100);
+    report_stalls();
+`ifndef KS_SOFT_MODEL
+    tb_check(behind_load > 0, $sformatf(
+             "next frame loaded behind the drain of a stopped frame for %0d cycles", behind_load));
+`endif
+  endtask
+
   // Cycles per layered iteration on the enterprise profile, no backpressure
   task automatic test_speed();
     localparam int unsigned Frames = 8;
@@ -1299,7 +1470,12 @@ module tb_soft_dec #(
         "soft_hazard_z256",
         "soft_cli_z80",
         "soft_cli_z96",
-        "soft_cli_z112"
+        "soft_cli_z112",
+        "soft_wide_z144",
+        "soft_wide_z64",
+        "soft_light_z128",
+        "soft_halves_z32",
+        "z32_n8"
     };
     passed = 0;
     failed = 0;
@@ -1310,6 +1486,11 @@ module tb_soft_dec #(
     free_count = 0;
     flush = 0;
     presenting = 0;
+    credit_stalls = 0;
+    held_stalls = 0;
+    held_only = 0;
+    behind_load = 0;
+    max_edges = 0;
     payload_open = 0;
     disp_valid = 1'b0;
     inval_valid = 1'b0;
@@ -1361,6 +1542,9 @@ module tb_soft_dec #(
       "reload": test_reload();
       "reset": test_reset();
       "random": test_random();
+      "credit": test_credit();
+      "held": test_held();
+      "flush": test_flush();
       "speed": test_speed();
       "file": test_file();
       default: tb_fail({"unknown test ", test_name});
