@@ -184,8 +184,8 @@ reset.
      - Tests
      - What they check
    * - ``dv/soft_dec`` (both builds)
-     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, and ``speed`` on the enterprise build
-     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``speed`` measures cycles per layered iteration and fails above 1,300
+     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, ``credit``, ``held``, ``flush``, and ``speed`` on the enterprise build
+     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``speed`` measures cycles per layered iteration and fails above 1,300
    * - ``dv/hard_dec``
      - See the hard decoder section of the run script
      - Every result and payload against the bit-exact reference, with a staging model of random read latency
@@ -204,6 +204,9 @@ reset.
    * - ``dv/regs``
      - Header check and register testbench on both builds
      - The C header against the RTL's addresses, every register's reset value, read-back and refusals, the statistics counters
+   * - ``dv/recovery``
+     - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset`` at the sizes of both builds
+     - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first
 
 Coverage
 --------
@@ -336,6 +339,14 @@ last column names some of them.
      - Soft decoder
      - A read takes the APP value from the write-back bypass
      - Soft decoder unit ``mixed``, ``random``
+   * - ``ks_soft_dec_read.credit_stall_c``
+     - Soft decoder
+     - A read waits for a credit of the edge FIFO
+     - Soft decoder unit ``credit``
+   * - ``ks_soft_dec_read.held_stall_c``
+     - Soft decoder
+     - The last read of a sub-layer waits while the result of the sub-layer before is not yet taken
+     - Soft decoder unit ``held``
    * - ``ks_soft_dec.syndrome_pass_c``
      - Soft decoder
      - A syndrome pass ends
@@ -344,6 +355,10 @@ last column names some of them.
      - Soft decoder
      - A converged frame drains with reads still in the FIFO
      - Soft decoder unit ``reload``, ``random``
+   * - ``ks_soft_dec.flush_behind_load_c``
+     - Soft decoder
+     - The next frame is loaded while the discarded work of a stopped frame still drains
+     - Soft decoder unit ``flush``
    * - ``ks_soft_dec.split_pass_c``
      - Soft decoder
      - A layer is decoded in sub-circulant passes
@@ -476,6 +491,10 @@ last column names some of them.
      - Recovery sequencer
      - A tracker update leaves ahead of its finish
      - Top-level ``soft_interleave``, ``recovery_bound``
+   * - ``ks_recovery_out.both_finish_c``
+     - Recovery sequencer
+     - A host and a member finish leave in one cycle
+     - Finish queue unit ``both``, ``random``
    * - ``ks_recovery_timer.expired_dropped_c``
      - Recovery sequencer
      - A timer expires while the previous expiry still waits
@@ -485,32 +504,49 @@ last column names some of them.
      - A member fails, the second failure of the stripe
      - Top-level ``stripe_two_fail``, stripe unit ``two_fail``
 
+The three phase-one waits of the soft decoder and the double finish of the
+recovery output need shapes of traffic that the other tests do not make:
+
+- A read waits for a credit only with 160 decode reads in flight. Every read
+  in flight holds its own APP word, because a read never passes a write-back
+  still due on its word (``issue_not_pending_a`` and the proved
+  ``app_read_after_write_a``). A frame must therefore use more than 160 APP
+  words (``nb`` x m, with m the sub-layer count), so a frame that is not split
+  (m = 1, ``nb`` at most 152) can never wait for a credit. In the enterprise
+  build a frame is split only for Z above 128. The ``credit`` test decodes one
+  block row over all 152 columns, whose sub-layers never wait on each other
+  (``soft_wide_z144`` in the enterprise build, ``soft_wide_z64`` in the client
+  build).
+- The last read of a sub-layer waits for the result register when the
+  sub-layer before it ended less than about five cycles earlier. The ``held``
+  test uses rows of two and three circulants in which neighbouring rows share
+  no column (``soft_light_z128``), in both builds.
+- The next frame is loaded behind the drain of a stopped frame only when the
+  discarded reads outlast the stopped frame's payload and the next frame's
+  list fetch and load. Phase one is ahead of phase two by about one sub-layer,
+  plus three reads for every iteration boundary, up to the FIFO depth, so this
+  takes a frame that turns clean after many iterations and has a short
+  payload. The ``flush`` test decodes reads of ``soft_halves_z32``, whose rows
+  alternate between two halves of the columns, that the generator picked for
+  taking 20 or more iterations, each followed by a frame of ``z32_n8``.
+- A host finish and a member finish leave in one cycle when the completion
+  queue opens its port (after the tag lookup) in the cycle in which a member
+  finish is loaded, one cycle behind the host finish. The top-level tests
+  have not hit this one-cycle window. The finish queue testbench drives it
+  directly.
+
+The soft decoder tests count each wait from inside the decoder, and check
+that no decode read is issued with 160 reads in the FIFO, that no last read is
+issued while a sub-layer result waits, and that the next frame does not start,
+and the APP is not written, until the discarded reads have drained. Each
+frame's result and payload are checked against the reference model.
+
 Coverage gaps
 -------------
 
-The four cover points below are ``KS_COVER`` lines of the RTL that no test
-hits yet. ``make coverage`` reports them and does not fail on them, because
-they are listed here as gaps and not in the table above. Each needs a test
-that drives its event.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cover point
-     - Where
-     - Event
-   * - ``ks_soft_dec_read.credit_stall_c``
-     - Soft decoder
-     - A read waits for a credit of the message FIFO
-   * - ``ks_soft_dec_read.held_stall_c``
-     - Soft decoder
-     - The last read of a layer waits while the result of the layer before is not yet taken
-   * - ``ks_soft_dec.flush_behind_load_c``
-     - Soft decoder
-     - A flush arrives while the frame load finishes
-   * - ``ks_recovery_out.both_finish_c``
-     - Recovery sequencer
-     - A host and a member finish leave in one cycle
+Every ``KS_COVER`` of the RTL is named in the table above, so no cover point
+is listed as a gap. A cover point listed in a table under this heading would be
+reported by ``make coverage`` without failing it.
 
 The lines and branches below stay uncovered in the run of ``make test``
 measured under `Coverage results`_, in both builds unless noted. They are real
@@ -530,7 +566,7 @@ behaviours without a test unless the reason says otherwise.
    * - ``ks_recovery_step.sv`` line 495, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild
    * - ``ks_recovery_out.sv`` line 399, ``else``
-     - A member finish held by the stripe unit (its ready low)
+     - A member finish held by the stripe unit (its ready low). The finish queue testbench, added after the measured run, reaches this arm. In the block it is never taken, because the stripe unit holds its ready high in every cycle after reset
    * - ``ks_postdec.sv`` lines 320 and 321
      - A host verdict and a member verdict offered in the same cycle
    * - ``ks_soft_dec_list.sv`` lines 138 and 139
