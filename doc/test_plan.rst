@@ -517,10 +517,12 @@ recovery output need shapes of traffic that the other tests do not make:
   block row over all 152 columns, whose sub-layers never wait on each other
   (``soft_wide_z144`` in the enterprise build, ``soft_wide_z64`` in the client
   build).
-- The last read of a sub-layer waits for the result register when the
-  sub-layer before it ended less than about five cycles earlier. The ``held``
-  test uses rows of two and three circulants in which neighbouring rows share
-  no column (``soft_light_z128``), in both builds.
+- The last read of a sub-layer waits for the result register while the
+  result of the sub-layer before is not yet taken. Phase one takes about five
+  cycles from a read to its result, so this needs sub-layers shorter than that
+  which do not wait on each other. The ``held`` test uses rows of two and
+  three circulants in which neighbouring rows share no column
+  (``soft_light_z128``), in both builds.
 - The next frame is loaded behind the drain of a stopped frame only when the
   discarded reads outlast the stopped frame's payload and the next frame's
   list fetch and load. Phase one is ahead of phase two by about one sub-layer,
@@ -530,9 +532,12 @@ recovery output need shapes of traffic that the other tests do not make:
   alternate between two halves of the columns, that the generator picked for
   taking 20 or more iterations, each followed by a frame of ``z32_n8``.
 - A host finish and a member finish leave in one cycle when the completion
-  queue opens its port (after the tag lookup) in the cycle in which a member
-  finish is loaded, one cycle behind the host finish. The top-level tests
-  have not hit this one-cycle window. The finish queue testbench drives it
+  queue opens its port, after its tag lookup, in the first cycle in which a
+  member finish is offered. The stripe unit takes a member finish in the cycle
+  it is offered, so the member finish must be loaded in the cycle before the
+  port opens, at least two cycles after the host finish, for example behind
+  its own tracker update. The top-level
+  tests have not hit this window. The finish queue testbench drives it
   directly.
 
 The soft decoder tests count each wait from inside the decoder, and check

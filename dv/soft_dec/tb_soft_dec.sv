@@ -1268,12 +1268,18 @@ module tb_soft_dec #(
       for (int unsigned n = 0; n < 4; n++) send(0, n, (n % 2 == 0) ? 7 : 3, 10 + 15 * n);
       drain(4000000);
     end
+    // Add clean and nearly clean reads, so that payloads of the wide row are checked
     set_backpressure(70);
-    for (int unsigned n = 0; n < 4; n++) send(0, n + 4, 7, 20);
+    for (int unsigned n = 0; n < 6; n++) send(0, n + 4, (n % 2 == 0) ? 7 : 3, (n < 4) ? n / 2 : 20);
     drain(4000000);
     set_settings(DefaultLimit, DefaultNorm);
     check_quiet(100);
     report_stalls();
+    begin
+      int unsigned converged = 0;
+      foreach (finished[i]) converged += finished[i].got.converged;
+      tb_check(converged > 0, $sformatf("%0d frames of the wide row converged", converged));
+    end
 `ifndef KS_SOFT_MODEL
     tb_check(credit_stalls > 0, $sformatf("decode edges held for FIFO credits in %0d cycles",
                                           credit_stalls));
