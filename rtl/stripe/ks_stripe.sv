@@ -210,15 +210,6 @@ module ks_stripe
   logic job_fail;
   logic job_all_ok;
 
-  // Map a member context to its slot
-  function automatic logic is_member(ctx_t ctx);
-    return 32'(ctx) >= HOST_CTX && 32'(ctx) < HOST_CTX + MEMBER_CTX;
-  endfunction
-
-  function automatic logic [MemberSlotW-1:0] slot_of(ctx_t ctx);
-    return MemberSlotW'(32'(ctx) - HOST_CTX);
-  endfunction
-
   // Step through the job
 
   assign mpay_fire = mpay_valid_i && mpay_ready_q;
@@ -314,32 +305,35 @@ module ks_stripe
       .HOST_CTX  (HOST_CTX),
       .MEMBER_CTX(MEMBER_CTX)
   ) u_members (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_i         (job_q),
-      .shape_i       (state_q == StShape),
-      .run_i         (state_q == StRun),
-      .failed_i      (failed_q),
-      .mreq_valid_o  (mreq_valid_o),
-      .mreq_ready_i  (mreq_ready_i),
-      .mreq_o        (mreq_o),
-      .mgnt_valid_i  (mgnt_valid_i),
-      .mgnt_i        (mgnt_i),
-      .mfin_valid_i  (mfin_valid_i),
-      .mfin_ready_o  (mfin_ready_o),
-      .mfin_i        (mfin_i),
-      .mabort_valid_o(mabort_valid_o),
-      .mabort_ready_i(mabort_ready_i),
-      .mabort_ctx_o  (mabort_ctx_o),
-      .fin_ok_o      (fin_ok),
-      .fin_fail_o    (fin_fail),
-      .commit_i      (commit),
-      .pay_slot_i    (pay_slot_q),
-      .pay_member_o  (pay_member),
-      .live_o        (live),
-      .done_o        (done),
-      .abort_o       (abort),
-      .idle_o        (members_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_i           (job_q),
+      .shape_i         (state_q == StShape),
+      .run_i           (state_q == StRun),
+      .failed_i        (failed_q),
+      .mreq_valid_o    (mreq_valid_o),
+      .mreq_ready_i    (mreq_ready_i),
+      .mreq_o          (mreq_o),
+      .mgnt_valid_i    (mgnt_valid_i),
+      .mgnt_i          (mgnt_i),
+      .mfin_valid_i    (mfin_valid_i),
+      .mfin_ready_o    (mfin_ready_o),
+      .mfin_i          (mfin_i),
+      .mabort_valid_o  (mabort_valid_o),
+      .mabort_ready_i  (mabort_ready_i),
+      .mabort_ctx_o    (mabort_ctx_o),
+      .fin_ok_o        (fin_ok),
+      .fin_fail_o      (fin_fail),
+      .commit_i        (commit),
+      .pay_slot_i      (pay_slot_q),
+      .pay_member_o    (pay_member),
+      .pay_ctx_i       (mpay_i.ctx),
+      .pay_ctx_member_o(mpay_member),
+      .pay_ctx_slot_o  (mpay_slot),
+      .live_o          (live),
+      .done_o          (done),
+      .abort_o         (abort),
+      .idle_o          (members_idle)
   );
 
   // Take member payloads one at a time, each followed by its CRC outcome. A
@@ -348,8 +342,6 @@ module ks_stripe
   // trace. The next payload waits for the outcome because it must read the sum
   // that the outcome chose.
 
-  assign mpay_slot = slot_of(mpay_i.ctx);
-  assign mpay_member = is_member(mpay_i.ctx);
   assign first_accum = mpay_member && live[mpay_slot] && !done[mpay_slot] &&
       !abort[mpay_slot] && state_q == StRun && !failed_q;
   assign beat_accum = pay_open_q ? pay_accum_q && !failed_q : first_accum;

@@ -39,6 +39,10 @@ module ks_stripe_members
     input  logic [MemberSlotW-1:0] pay_slot_i,
     output logic [    MemberW-1:0] pay_member_o,
 
+    input  ctx_t                   pay_ctx_i,
+    output logic                   pay_ctx_member_o,
+    output logic [MemberSlotW-1:0] pay_ctx_slot_o,
+
     output logic [MEMBER_CTX-1:0] live_o,
     output logic [MEMBER_CTX-1:0] done_o,
     output logic [MEMBER_CTX-1:0] abort_o,
@@ -83,6 +87,9 @@ module ks_stripe_members
   function automatic logic [MemberSlotW-1:0] slot_of(ctx_t ctx);
     return MemberSlotW'(32'(ctx) - HOST_CTX);
   endfunction
+
+  assign pay_ctx_member_o = is_member(pay_ctx_i);
+  assign pay_ctx_slot_o   = slot_of(pay_ctx_i);
 
   // The context, die, generation and geometry of the job are not needed here
   logic unused_job;
