@@ -33,6 +33,13 @@ package ks_unit_tb_pkg;
     else tb_fail(what);
   endfunction
 
+  // Fail once the cycle count reaches the limit, and say so
+  function automatic bit tb_watchdog(longint unsigned limit);
+    if (cycle != limit) return 1'b0;
+    tb_fail($sformatf("watchdog: test still running after %0d cycles", limit));
+    return 1'b1;
+  endfunction
+
   // Print the closing line that the run scripts read, and stop
   function automatic void tb_finish(string test_name);
     $display("%s: %0d passed, %0d failed", test_name, passed, failed);

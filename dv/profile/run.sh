@@ -25,7 +25,8 @@ for max_z in "${max_z_list[@]}"; do
     --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     --build-jobs "$jobs" -Irtl/lib -GMAX_Z="$max_z" -Mdir "$obj" -o tb_profile "${rtl[@]}" \
-    dv/profile/tb_profile.sv --top-module tb_profile >"$obj.build.log" 2>&1; then
+    dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/profile/tb_profile.sv --top-module tb_profile \
+    >"$obj.build.log" 2>&1; then
     tail -n 20 "$obj.build.log"
     echo "build failed, log $obj.build.log"
     failed=$((failed + ${#tests[@]}))

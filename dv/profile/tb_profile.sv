@@ -3,10 +3,9 @@
 // Model state is updated with blocking assignments in clocked processes
 /* verilator lint_off BLKSEQ */
 
-`timescale 1ns / 1ps
-
 module tb_profile;
   import ks_pkg::*;
+  import ks_unit_tb_pkg::*;
 
   parameter int unsigned MAX_Z = 256;
 
@@ -29,32 +28,21 @@ module tb_profile;
     CmdAbort  = 2'd3
   } cmd_e;
 
-  // Results
-  int unsigned passed = 0;
-  int unsigned failed = 0;
   string test_name;
 
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL [%0t] %s", $time, what);
-    end
-  endfunction
+  // Clock, reset, cycle count and watchdog
+  logic  clk = 1'b0;
+  logic  rst_n;
+  always #5 clk = !clk;
 
-  // Clock, reset and cycle count
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-
-  // Enter reset with an edge, so the checks of the design see it at the first clock
-  initial rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #1 clk = !clk;
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (tb_watchdog(WatchdogCycles)) tb_finish(test_name);
   end
 
   // Unit ports
@@ -174,7 +162,7 @@ module tb_profile;
     logic [31:0] rdata;
     bit error;
     reg_access(1'b1, addr, wdata, rdata, error);
-    check(!error, $sformatf("%s: write 0x%08h to 0x%03h accepted", what, wdata, addr));
+    tb_check(!error, $sformatf("%s: write 0x%08h to 0x%03h accepted", what, wdata, addr));
   endtask
 
   // Open, fill and commit one profile, or leave it open when commit is clear
@@ -292,7 +280,7 @@ module tb_profile;
       end
       if (list_req_valid && list_req_ready) begin
         circ_beat_t beats[$];
-        check(list_expect.size() == 0, "list request accepted while a fetch runs");
+        tb_check(list_expect.size() == 0, "list request accepted while a fetch runs");
         expected_list(list_req_profile, beats);
         list_expect = beats;
         list_start = cycle;
@@ -304,19 +292,19 @@ module tb_profile;
       list_ready = $urandom_range(0, 99) < list_ready_pct;
       if (list_valid && list_ready) begin
         if (list_expect.size() == 0) begin
-          check(1'b0, "list beat without a fetch");
+          tb_fail("list beat without a fetch");
         end else begin
           circ_beat_t want;
           want = list_expect.pop_front();
-          check(list_beat == want, $sformatf(
-                "beat %0d: got %s, want %s", beats_done, beat_text(list_beat), beat_text(want)));
+          tb_check(list_beat == want, $sformatf(
+                   "beat %0d: got %s, want %s", beats_done, beat_text(list_beat), beat_text(want)));
           if (list_timing) begin
-            check(cycle == list_next_cycle, $sformatf(
-                  "profile %0d beat at cycle %0d, want %0d",
-                  want.profile,
-                  cycle - list_start,
-                  list_next_cycle - list_start
-                  ));
+            tb_check(cycle == list_next_cycle, $sformatf(
+                     "profile %0d beat at cycle %0d, want %0d",
+                     want.profile,
+                     cycle - list_start,
+                     list_next_cycle - list_start
+                     ));
             list_next_cycle = cycle + 1;
           end
           beats_done++;
@@ -350,8 +338,8 @@ module tb_profile;
       // Accept set reads only once the clear after reset is done
       if (llr_req_ready && !llr_ready_seen) begin
         llr_ready_seen = 1'b1;
-        check(cycle - reset_end <= ClearLimit, $sformatf(
-              "set reads accepted %0d cycles after reset", cycle - reset_end));
+        tb_check(cycle - reset_end <= ClearLimit, $sformatf(
+                 "set reads accepted %0d cycles after reset", cycle - reset_end));
       end
 
       // Check the answer due in this cycle against the table as written so far
@@ -363,11 +351,11 @@ module tb_profile;
         for (int unsigned i = 0; i < 8; i++) begin
           want[i] = llr_model[{key, 3'(i)}];
         end
-        check(llr_rsp_valid && llr_rsp == want, $sformatf(
-              "LLR set %03h: valid %0b, got %h, want %h", key, llr_rsp_valid, llr_rsp, want));
+        tb_check(llr_rsp_valid && llr_rsp == want, $sformatf(
+                 "LLR set %03h: valid %0b, got %h, want %h", key, llr_rsp_valid, llr_rsp, want));
         sets_done++;
       end else if (llr_rsp_valid) begin
-        check(1'b0, "LLR answer without a request");
+        tb_fail("LLR answer without a request");
       end
 
       // Hold a request until it is taken, directed keys first
@@ -393,8 +381,8 @@ module tb_profile;
   // Invalidate pulses, one per accepted OPEN
   always @(negedge clk) begin
     if (rst_n && inval_valid) begin
-      check(inval_expected.size() != 0 && inval_expected[0] == int'(inval_profile), $sformatf(
-            "invalidate of profile %0d", inval_profile));
+      tb_check(inval_expected.size() != 0 && inval_expected[0] == int'(inval_profile), $sformatf(
+               "invalidate of profile %0d", inval_profile));
       if (inval_expected.size() != 0) begin
         void'(inval_expected.pop_front());
       end
@@ -404,7 +392,7 @@ module tb_profile;
   // Nothing reports an error in these tests
   always @(negedge clk) begin
     if (rst_n && err_valid) begin
-      check(1'b0, $sformatf("unexpected error log entry %p", err));
+      tb_fail($sformatf("unexpected error log entry %p", err));
     end
   end
 
@@ -416,23 +404,22 @@ module tb_profile;
             llr_pending.size() != 0 || llr_keys.size() != 0 || llr_req_valid) && cycle < limit) begin
       @(negedge clk);
     end
-    check(cycle < limit, $sformatf("%s: traffic drained", what));
+    tb_check(cycle < limit, $sformatf("%s: traffic drained", what));
   endtask
 
   task automatic apply_reset();
-    @(negedge clk);
-    rst_n = 1'b0;
+    u_reset.enter();
     reset_model();
     list_queue.delete();
     list_expect.delete();
     repeat (3) begin
       @(negedge clk);
-      check(
+      tb_check(
           !list_valid && !list_req_ready && !llr_req_ready && !llr_rsp_valid && !reg_rsp_valid &&
                 !inval_valid,
           "outputs idle in reset");
     end
-    rst_n = 1'b1;
+    u_reset.release_now();
   endtask
 
   // Fetch every loaded profile and a few empty ones with backpressure
@@ -533,7 +520,7 @@ module tb_profile;
     $display("[%0d] llr: set reads while the table clears", cycle);
     llr_req_pct = 100;
     repeat (ClearLimit + 10) @(negedge clk);
-    check(sets_done > 0, "set reads answered after the clear");
+    tb_check(sets_done > 0, "set reads answered after the clear");
 
     for (int unsigned round = 0; round < 4; round++) begin
       int unsigned base;
@@ -552,8 +539,8 @@ module tb_profile;
           reg_write(AddrLlrData, $urandom(), "LLR_DATA");
         end else begin
           reg_access(1'b0, AddrLlrData, '0, rdata, error);
-          check(!error && rdata == 32'(llr_model[index]), $sformatf(
-                "LLR_DATA %03h: read %h, want %h", index, rdata, llr_model[index]));
+          tb_check(!error && rdata == 32'(llr_model[index]), $sformatf(
+                   "LLR_DATA %03h: read %h, want %h", index, rdata, llr_model[index]));
         end
       end
 
@@ -598,14 +585,6 @@ module tb_profile;
     end
   endtask
 
-  // Stop a run that hangs
-  initial begin
-    while (cycle < WatchdogCycles) @(negedge clk);
-    $display("FAIL watchdog after %0d cycles", WatchdogCycles);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed + 1);
-    $finish;
-  end
-
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) begin
@@ -614,26 +593,27 @@ module tb_profile;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
+    show_passes = $test$plusargs("trace");
+    u_reset.power_on();
     reset_model();
     $display("[%0d] %s: start", cycle, test_name);
 
     // Present traffic from the first cycle after reset
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_reset.release_now();
 
     case (test_name)
       "list":  test_list();
       "share": test_share();
       "llr":   test_llr();
       "reset": test_reset();
-      default: check(1'b0, $sformatf("unknown test %s", test_name));
+      default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain("end of test");
-    check(inval_expected.size() == 0, "every OPEN pulsed the invalidate");
+    tb_check(inval_expected.size() == 0, "every OPEN pulsed the invalidate");
     $display("[%0d] %s: %0d fetches, %0d beats, %0d set reads", cycle, test_name, fetches_done,
              beats_done, sets_done);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    $finish;
+    tb_finish(test_name);
   end
 
 endmodule

@@ -3,10 +3,9 @@
 // Model state is updated with blocking assignments in clocked processes
 /* verilator lint_off BLKSEQ */
 
-`timescale 1ns / 1ps
-
 module tb_regs_header;
   import ks_pkg::*;
+  import ks_unit_tb_pkg::*;
 
   parameter int unsigned MAX_Z = 256;
   parameter int unsigned NUM_HARD_DEC = 3;
@@ -21,21 +20,10 @@ module tb_regs_header;
   localparam logic [31:0] StatMax = 32'hFFFF_FFFF;
   localparam int unsigned ProfileSource = 2;
 
-  int unsigned passed = 0;
-  int unsigned failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("FAIL %s", what);
-    end
-  endfunction
-
+  // Compare one header constant with its ks_pkg value
   function automatic void check_constant(input string name, input logic [31:0] rtl,
                                          input logic [31:0] header);
-    check(rtl === header, $sformatf("%s: header 0x%0h, ks_pkg 0x%0h", name, header, rtl));
+    tb_check(rtl === header, $sformatf("%s: header 0x%0h, ks_pkg 0x%0h", name, header, rtl));
   endfunction
 
   `include "regs_expected.svh"
@@ -51,18 +39,19 @@ module tb_regs_header;
     return (word & mask) >> shift;
   endfunction
 
-  // Clock, reset and cycle count
+  // Clock, reset, cycle count and watchdog
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n;
+  always #5 clk = !clk;
 
-  // Enter reset with an edge, so the checks of the design see it at the first clock
-  initial rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #1 clk = !clk;
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (tb_watchdog(WatchdogCycles)) tb_finish("header");
   end
 
   // APB requester, driven on the falling edge
@@ -227,14 +216,14 @@ module tb_regs_header;
   task automatic reg_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] data);
     bit error;
     apb(1'b0, addr, '0, data, error);
-    check(!error, $sformatf("read of 0x%03h without PSLVERR", addr));
+    tb_check(!error, $sformatf("read of 0x%03h without PSLVERR", addr));
   endtask
 
   task automatic reg_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] data);
     logic [31:0] rdata;
     bit error;
     apb(1'b1, addr, data, rdata, error);
-    check(!error, $sformatf("write of 0x%08h to 0x%03h without PSLVERR", data, addr));
+    tb_check(!error, $sformatf("write of 0x%08h to 0x%03h without PSLVERR", data, addr));
   endtask
 
   task automatic expect_read(input logic [ApbAddrW-1:0] addr, input logic [31:0] want,
@@ -244,8 +233,8 @@ module tb_regs_header;
     string note;
     apb(1'b0, addr, '0, data, error);
     note = error ? " with PSLVERR" : "";
-    check(!error && data === want, $sformatf(
-          "%s: read 0x%03h gave 0x%08h%s, want 0x%08h", what, addr, data, note, want));
+    tb_check(!error && data === want, $sformatf(
+             "%s: read 0x%03h gave 0x%08h%s, want 0x%08h", what, addr, data, note, want));
   endtask
 
   // Check that the oldest log entry is the one given, and remove it
@@ -272,13 +261,13 @@ module tb_regs_header;
     soft_before = soft_cfg;
     trk_before  = trk_cfg;
     apb(1'b1, addr, data, rdata, error);
-    check(error, $sformatf("%s: write of 0x%08h to 0x%03h refused", what, data, addr));
+    tb_check(error, $sformatf("%s: write of 0x%08h to 0x%03h refused", what, data, addr));
     expect_log(code, code == KS_LDPC_ERR_APB_UNMAPPED ? {11'b0, 1'b1, addr} : {12'b0, addr}, what);
     if (code != KS_LDPC_ERR_APB_UNMAPPED) begin
       expect_read(addr, old_value, {what, ", value kept"});
     end
-    check(rec_cfg == rec_before && soft_cfg == soft_before && trk_cfg == trk_before, $sformatf(
-          "%s: settings unchanged", what));
+    tb_check(rec_cfg == rec_before && soft_cfg == soft_before && trk_cfg == trk_before, $sformatf(
+             "%s: settings unchanged", what));
   endtask
 
   // Statistics events and their reference counts, indexed like the header
@@ -467,7 +456,7 @@ module tb_regs_header;
   always @(negedge clk) begin
     if (rst_n && trk_clear) begin
       clear_pulses++;
-      check(!clear_last, "trk_clear_o is a one-cycle pulse");
+      tb_check(!clear_last, "trk_clear_o is a one-cycle pulse");
     end
     clear_last = rst_n && trk_clear;
   end
@@ -481,12 +470,13 @@ module tb_regs_header;
 
   // Settings driven on the ports after reset
   task automatic check_reset_ports();
-    check(soft_cfg.max_iter == 8'(get(
-          KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_MAX_ITER_MASK, KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT
-          )) && soft_cfg.norm == 5'(get(
-          KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_NORM_MASK, KS_LDPC_SOFT_CTRL_NORM_SHIFT)),
-          "soft_cfg_o at reset");
-    check(
+    tb_check(
+        soft_cfg.max_iter == 8'(get(
+        KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_MAX_ITER_MASK, KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT
+        )) && soft_cfg.norm == 5'(get(
+        KS_LDPC_SOFT_CTRL_RESET, KS_LDPC_SOFT_CTRL_NORM_MASK, KS_LDPC_SOFT_CTRL_NORM_SHIFT)),
+        "soft_cfg_o at reset");
+    tb_check(
         rec_cfg.read_budget == 4'(KS_LDPC_READ_BUDGET_RESET) &&
               rec_cfg.retry_count == 4'(KS_LDPC_RETRY_COUNT_RESET) &&
               rec_cfg.valley_max == 4'(get(
@@ -500,7 +490,7 @@ module tb_regs_header;
             '(KS_LDPC_RECOVERY_PER_DIE_RESET) && rec_cfg.soft_strobes == 3'(KS_LDPC_SOFT_READ_RESET)
             && rec_cfg.soft_spacing == 4'(KS_LDPC_SOFT_READ_RESET >> 8) && rec_cfg.retry == '0,
         "rec_cfg_o at reset");
-    check(
+    tb_check(
         trk_cfg.enable == KS_LDPC_TRACKER_CTRL_RESET[0] &&
               trk_cfg.wl_bits == 5'(KS_LDPC_TRACKER_SPLIT_RESET) &&
               trk_cfg.group_shift == 5'(KS_LDPC_TRACKER_SPLIT_RESET >> 8) && !trk_clear,
@@ -528,17 +518,18 @@ module tb_regs_header;
           KS_LDPC_SOFT_CTRL_OFFSET,
           value | (reserved & ~(KS_LDPC_SOFT_CTRL_MAX_ITER_MASK | KS_LDPC_SOFT_CTRL_NORM_MASK)));
       expect_read(KS_LDPC_SOFT_CTRL_OFFSET, value, "SOFT_CTRL");
-      check(soft_cfg.max_iter == 8'(a) && soft_cfg.norm == 5'(b), "soft_cfg_o follows SOFT_CTRL");
+      tb_check(soft_cfg.max_iter == 8'(a) && soft_cfg.norm == 5'(b),
+               "soft_cfg_o follows SOFT_CTRL");
 
       a = round == 0 ? 1 : round == 1 ? KS_LDPC_READ_BUDGET_READS_MAX : $urandom_range(1, 12);
       reg_write(KS_LDPC_READ_BUDGET_OFFSET, a | (reserved & ~KS_LDPC_READ_BUDGET_READS_MASK));
       expect_read(KS_LDPC_READ_BUDGET_OFFSET, a, "READ_BUDGET");
-      check(rec_cfg.read_budget == 4'(a), "rec_cfg_o.read_budget");
+      tb_check(rec_cfg.read_budget == 4'(a), "rec_cfg_o.read_budget");
 
       a = round == 0 ? 0 : round == 1 ? KS_LDPC_RETRY_COUNT_ENTRIES_MAX : $urandom_range(0, 8);
       reg_write(KS_LDPC_RETRY_COUNT_OFFSET, a | (reserved & ~KS_LDPC_RETRY_COUNT_ENTRIES_MASK));
       expect_read(KS_LDPC_RETRY_COUNT_OFFSET, a, "RETRY_COUNT");
-      check(rec_cfg.retry_count == 4'(a), "rec_cfg_o.retry_count");
+      tb_check(rec_cfg.retry_count == 4'(a), "rec_cfg_o.retry_count");
 
       a = round == 0 ? 1 : round == 1 ? KS_LDPC_VALLEY_CTRL_STEP_MAX : $urandom_range(1, 127);
       b = $urandom_range(0, 15);
@@ -547,7 +538,7 @@ module tb_regs_header;
           put(round % 2, KS_LDPC_VALLEY_CTRL_SCORE_MASK, KS_LDPC_VALLEY_CTRL_SCORE_SHIFT);
       reg_write(KS_LDPC_VALLEY_CTRL_OFFSET, value | (reserved & 32'hFFFE_00F0));
       expect_read(KS_LDPC_VALLEY_CTRL_OFFSET, value, "VALLEY_CTRL");
-      check(
+      tb_check(
           rec_cfg.valley_max == 4'(b) && rec_cfg.valley_step == 8'(a) &&
                 rec_cfg.score_sel == score_sel_e'(round % 2),
           "rec_cfg_o valley fields");
@@ -558,13 +549,13 @@ module tb_regs_header;
           put(8'(high), KS_LDPC_VALLEY_RANGE_MAX_MASK, KS_LDPC_VALLEY_RANGE_MAX_SHIFT);
       reg_write(KS_LDPC_VALLEY_RANGE_OFFSET, value | (reserved & 32'hFFFF_0000));
       expect_read(KS_LDPC_VALLEY_RANGE_OFFSET, value, "VALLEY_RANGE");
-      check(int'(rec_cfg.offset_min) == low && int'(rec_cfg.offset_max) == high,
-            "rec_cfg_o offset range");
+      tb_check(int'(rec_cfg.offset_min) == low && int'(rec_cfg.offset_max) == high,
+               "rec_cfg_o offset range");
 
       a = round == 0 ? 1 : round == 1 ? 15 : $urandom_range(1, 15);
       reg_write(KS_LDPC_RECOVERY_PER_DIE_OFFSET, a | (reserved & 32'hFFFF_FFF0));
       expect_read(KS_LDPC_RECOVERY_PER_DIE_OFFSET, a, "RECOVERY_PER_DIE");
-      check(rec_cfg.per_die == 4'(a), "rec_cfg_o.per_die");
+      tb_check(rec_cfg.per_die == 4'(a), "rec_cfg_o.per_die");
 
       a = round % 2 == 0 ? 3 : 7;
       b = $urandom_range(0, 15);
@@ -572,8 +563,8 @@ module tb_regs_header;
           put(b, KS_LDPC_SOFT_READ_SPACING_MASK, KS_LDPC_SOFT_READ_SPACING_SHIFT);
       reg_write(KS_LDPC_SOFT_READ_OFFSET, value | (reserved & 32'hFFFF_F0F8));
       expect_read(KS_LDPC_SOFT_READ_OFFSET, value, "SOFT_READ");
-      check(rec_cfg.soft_strobes == 3'(a) && rec_cfg.soft_spacing == 4'(b),
-            "rec_cfg_o soft read fields");
+      tb_check(rec_cfg.soft_strobes == 3'(a) && rec_cfg.soft_spacing == 4'(b),
+               "rec_cfg_o soft read fields");
 
       a = round == 0 ? 0 : round == 1 ? KS_LDPC_TRACKER_SPLIT_WL_BITS_MAX : $urandom_range(0, 23);
       b = round == 0 ? 0 : $urandom_range(0, a);
@@ -581,12 +572,12 @@ module tb_regs_header;
           put(b, KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_MASK, KS_LDPC_TRACKER_SPLIT_GROUP_SHIFT_SHIFT);
       reg_write(KS_LDPC_TRACKER_SPLIT_OFFSET, value | (reserved & 32'hFFFF_E0E0));
       expect_read(KS_LDPC_TRACKER_SPLIT_OFFSET, value, "TRACKER_SPLIT");
-      check(trk_cfg.wl_bits == 5'(a) && trk_cfg.group_shift == 5'(b), "trk_cfg_o split fields");
+      tb_check(trk_cfg.wl_bits == 5'(a) && trk_cfg.group_shift == 5'(b), "trk_cfg_o split fields");
 
       a = round % 2;
       reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, a | (reserved & 32'hFFFF_FFFC));
       expect_read(KS_LDPC_TRACKER_CTRL_OFFSET, a, "TRACKER_CTRL");
-      check(trk_cfg.enable == a[0], "trk_cfg_o.enable");
+      tb_check(trk_cfg.enable == a[0], "trk_cfg_o.enable");
     end
 
     // Fill the retry table and check each entry on the port
@@ -602,15 +593,15 @@ module tb_regs_header;
         page  = i / KS_LDPC_RETRY_TABLE_PAGE_ENTRIES;
         entry = i % KS_LDPC_RETRY_TABLE_PAGE_ENTRIES;
         expect_read(ApbAddrW'(KS_LDPC_RETRY_TABLE_OFFSET + 4 * i), table_value[i], "RETRY_TABLE");
-        check(rec_cfg.retry[page][entry][0] == 8'(get(
-              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET0_MASK, KS_LDPC_RETRY_TABLE_OFFSET0_SHIFT
-              )) && rec_cfg.retry[page][entry][1] == 8'(get(
-              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET1_MASK, KS_LDPC_RETRY_TABLE_OFFSET1_SHIFT
-              )) && rec_cfg.retry[page][entry][2] == 8'(get(
-              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET2_MASK, KS_LDPC_RETRY_TABLE_OFFSET2_SHIFT
-              )) && rec_cfg.retry[page][entry][3] == 8'(get(
-              table_value[i], KS_LDPC_RETRY_TABLE_OFFSET3_MASK, KS_LDPC_RETRY_TABLE_OFFSET3_SHIFT)),
-              $sformatf("rec_cfg_o.retry page %0d entry %0d", page, entry));
+        tb_check(rec_cfg.retry[page][entry][0] == 8'(get(
+                 table_value[i], KS_LDPC_RETRY_TABLE_OFFSET0_MASK, KS_LDPC_RETRY_TABLE_OFFSET0_SHIFT
+                 )) && rec_cfg.retry[page][entry][1] == 8'(get(
+                 table_value[i], KS_LDPC_RETRY_TABLE_OFFSET1_MASK, KS_LDPC_RETRY_TABLE_OFFSET1_SHIFT
+                 )) && rec_cfg.retry[page][entry][2] == 8'(get(
+                 table_value[i], KS_LDPC_RETRY_TABLE_OFFSET2_MASK, KS_LDPC_RETRY_TABLE_OFFSET2_SHIFT
+                 )) && rec_cfg.retry[page][entry][3] == 8'(get(
+                 table_value[i], KS_LDPC_RETRY_TABLE_OFFSET3_MASK, KS_LDPC_RETRY_TABLE_OFFSET3_SHIFT
+                 )), $sformatf("rec_cfg_o.retry page %0d entry %0d", page, entry));
       end
     end
   endtask
@@ -682,7 +673,7 @@ module tb_regs_header;
     end
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, data, error);
-      check(error && data == '0, $sformatf("read of unmapped 0x%03h refused", unmapped[i]));
+      tb_check(error && data == '0, $sformatf("read of unmapped 0x%03h refused", unmapped[i]));
       expect_log(KS_LDPC_ERR_APB_UNMAPPED, {12'b0, unmapped[i]}, "unmapped read");
       expect_refused(unmapped[i], $urandom(), KS_LDPC_ERR_APB_UNMAPPED, $sformatf(
                      "write of unmapped 0x%03h", unmapped[i]));
@@ -698,8 +689,8 @@ module tb_regs_header;
     pulses = clear_pulses;
     reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, KS_LDPC_TRACKER_CTRL_CLEAR_MASK);
     repeat (3) @(negedge clk);
-    check(clear_pulses == pulses + 1, "one pulse for a CLEAR write");
-    check(!trk_cfg.enable, "ENABLE written with CLEAR");
+    tb_check(clear_pulses == pulses + 1, "one pulse for a CLEAR write");
+    tb_check(!trk_cfg.enable, "ENABLE written with CLEAR");
     expect_read(KS_LDPC_TRACKER_CTRL_OFFSET, '0, "CLEAR reads 0");
     reg_write(KS_LDPC_TRACKER_CTRL_OFFSET, KS_LDPC_TRACKER_CTRL_ENABLE_MASK);
     reg_write(KS_LDPC_TRACKER_CTRL_OFFSET,
@@ -707,8 +698,8 @@ module tb_regs_header;
     reg_write(KS_LDPC_TRACKER_CTRL_OFFSET,
               KS_LDPC_TRACKER_CTRL_ENABLE_MASK | KS_LDPC_TRACKER_CTRL_CLEAR_MASK);
     repeat (3) @(negedge clk);
-    check(clear_pulses == pulses + 3, "one pulse per CLEAR write, none without");
-    check(trk_cfg.enable, "ENABLE kept by a CLEAR write");
+    tb_check(clear_pulses == pulses + 3, "one pulse per CLEAR write, none without");
+    tb_check(trk_cfg.enable, "ENABLE kept by a CLEAR write");
     trk_busy = 1'b1;
     expect_read(KS_LDPC_TRACKER_STATUS_OFFSET, KS_LDPC_TRACKER_STATUS_BUSY_MASK, "BUSY set");
     trk_busy = 1'b0;
@@ -750,7 +741,7 @@ module tb_regs_header;
       apb(1'b1, KS_LDPC_STAT_CLEAR_OFFSET, KS_LDPC_STAT_CLEAR_ALL_MASK, rdata, error);
       repeat (round * 3) @(negedge clk);
       events_off();
-      check(!error && !clear_armed && clear_cycle == ready_cycle, "STAT_CLEAR write");
+      tb_check(!error && !clear_armed && clear_cycle == ready_cycle, "STAT_CLEAR write");
       check_counters($sformatf("clear round %0d", round));
     end
 
@@ -771,10 +762,10 @@ module tb_regs_header;
       max_mode = mode == 0 ? EvHardMax : EvSoftMax;
       run_events(max_mode, 65536);
       check_counters("one event short of the largest sum");
-      check(model[ReadsIdx+3+2*mode] == 32'hFFFF_0000, "65536 events of 0xFFFF");
+      tb_check(model[ReadsIdx+3+2*mode] == 32'hFFFF_0000, "65536 events of 0xFFFF");
       run_events(max_mode, 1);
       check_counters("largest sum reached");
-      check(model[ReadsIdx+3+2*mode] == StatMax, "65537 events of 0xFFFF");
+      tb_check(model[ReadsIdx+3+2*mode] == StatMax, "65537 events of 0xFFFF");
       run_events(max_mode, 2);
       check_counters("sum held at its largest value");
     end
@@ -829,8 +820,8 @@ module tb_regs_header;
         apb(1'b1, KS_LDPC_SOFT_CTRL_OFFSET, 32'h0000_0105, data, error);
       end
       begin
-        repeat (2) @(negedge clk);
-        rst_n = 1'b0;
+        @(negedge clk);
+        u_reset.enter();
       end
     join_any
     disable fork;
@@ -838,29 +829,23 @@ module tb_regs_header;
     penable = 1'b0;
     ev_mode = EvNone;
     repeat (3) @(negedge clk);
-    check(!pready && !trk_clear && !prof_req_valid && !irq, "outputs idle in reset");
-    rst_n = 1'b1;
+    tb_check(!pready && !trk_clear && !prof_req_valid && !irq, "outputs idle in reset");
+    u_reset.release_now();
     check_reset_values("after reset");
     check_reset_ports();
   endtask
-
-  // Stop a run that hangs
-  initial begin
-    while (cycle < WatchdogCycles) @(negedge clk);
-    $display("FAIL watchdog after %0d cycles", WatchdogCycles);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  end
 
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
+    show_passes = $test$plusargs("trace");
+    u_reset.power_on();
 
     // Present the first access in the first cycle after reset
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_reset.release_now();
     $display("[%0d] reset values of %0d registers", cycle, NumRegs);
     check_reset_values("reset");
     check_reset_ports();
@@ -877,8 +862,7 @@ module tb_regs_header;
     apb_idle();
 
     $display("[%0d] %0d statistics event cycles", cycle, events);
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    tb_finish("header");
   end
 
 endmodule
