@@ -199,10 +199,7 @@ module tb_hard_dec #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == cycle_limit) begin
-      tb_fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
-      finish_test();
-    end
+    if (tb_watchdog(cycle_limit)) finish_test();
   end
 
   // Dispatch driver

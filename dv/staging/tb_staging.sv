@@ -243,10 +243,7 @@ module tb_staging #(
   // Count cycles and stop a test that hangs
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == cycle_limit) begin
-      tb_fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
-      finish_test();
-    end
+    if (tb_watchdog(cycle_limit)) finish_test();
   end
 
   // Reference model of a read: soft index planes, zero count and status

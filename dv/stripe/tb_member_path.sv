@@ -339,10 +339,7 @@ module tb_member_path #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == cycle_limit) begin
-      tb_fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
-      finish_test();
-    end
+    if (tb_watchdog(cycle_limit)) finish_test();
   end
 
   // Descriptors

@@ -225,10 +225,7 @@ module tb_tracker;
   // Monitor: apply every transfer to the model in the order the ports take them
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == cycle_limit) begin
-      tb_fail($sformatf("watchdog: test still running after %0d cycles", cycle_limit));
-      finish_test();
-    end
+    if (tb_watchdog(cycle_limit)) finish_test();
     if (rst_n) begin
       bit drop;
       trk_answer_t want;
