@@ -16,6 +16,8 @@ failed=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
+source dv/lib/record.sh
+
 for max_z in "${max_z_list[@]}"; do
   obj=$build/z$max_z
 
@@ -44,16 +46,8 @@ for max_z in "${max_z_list[@]}"; do
       >"$log" 2>&1
     rc=$?
     grep -E "^\[[0-9]+\]" "$log" | sed 's/^/  /'
-    line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-    if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]] &&
-      ! grep -qE "%Error|Assertion failed|assertion .* failed" "$log"; then
-      passed=$((passed + 1))
-      echo "PASS ${name}_z$max_z (${line#*: })"
-    else
-      failed=$((failed + 1))
-      echo "FAIL ${name}_z$max_z (exit $rc, ${line:-no result line}), log $log"
-      grep -m 5 -E "FAIL|Error|error|failed" "$log" | sed 's/^/  /'
-    fi
+    sed -i "s/^$name: /${name}_z$max_z: /" "$log"
+    record "${name}_z$max_z" $rc "$log"
   done
 done
 

@@ -13,6 +13,8 @@ failed=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
+source dv/lib/record.sh
+
 # Build from random initial state with assertions on
 echo "== build tb_recovery_timer"
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
@@ -34,15 +36,7 @@ for entry in "${tests[@]}"; do
     +test="$name" +seed="$seed" +verilator+coverage+file+"$build/cov/$name.dat" >"$log" 2>&1
   rc=$?
   grep -E "^\[[0-9]+\]" "$log" | sed 's/^/  /'
-  line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]] &&
-    ! grep -qE "%Error|Assertion failed|assertion .* failed" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-  fi
+  record "$name" $rc "$log"
 done
 
 echo "$passed passed, $failed failed"

@@ -35,20 +35,7 @@ else
   dut=()
 fi
 
-# Record one test result from its closing line
-record() {
-  local name=$1 rc=$2 log=$3
-  local line
-  line=$(grep -E "^[a-z_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|%Error|Assertion" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 # Build and run the reference self-test, unless only named tests are asked for
 if (($# == 0)) && [[ ${MODEL:-0} != 1 ]]; then

@@ -30,20 +30,7 @@ if ! command -v verilator > /dev/null; then
   exit 1
 fi
 
-# Record one case result from its log
-record() {
-  local name=$1 rc=$2 log=$3
-  local line
-  line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|Error|error" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 # Build both configurations side by side
 share=$((jobs / 2 > 1 ? jobs / 2 : 1))

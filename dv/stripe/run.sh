@@ -35,21 +35,7 @@ params() {
   esac
 }
 
-# Record one test result from its log
-record() {
-  local name=$1 rc=$2 log=$3
-  local line
-  line=$(grep -E "^[a-z0-9_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]] &&
-    ! grep -qE "%Error|Assertion failed|assertion .* failed" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|%Error|failed" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 # Build both sizes side by side, then the member path bench while the tests run
 echo "== build tb_stripe for ${sizes[*]}"

@@ -21,20 +21,7 @@ failed=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
-# Record one test result from its log
-record() {
-  local name=$1 rc=$2 log=$3
-  local line
-  line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|Error|error" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 echo "== build tb_tracker"
 if ! verilator "${flags[@]}" --build-jobs "$jobs" --Mdir "$build/obj" -o tb_tracker \
