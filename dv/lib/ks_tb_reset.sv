@@ -12,7 +12,11 @@ module ks_tb_reset (
     #1 rst_no = 1'b0;
   endtask
 
-  // Assert at the next falling clock edge
+  // Assert now, or at the next falling clock edge
+  task automatic enter_now();
+    rst_no = 1'b0;
+  endtask
+
   task automatic enter();
     @(negedge clk_i);
     rst_no = 1'b0;

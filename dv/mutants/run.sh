@@ -174,8 +174,8 @@ build_model() {
       ;;
     timer)
       verilator "${vflags[@]}" -Irtl/lib -GNUM_CTX=6 rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv \
-        rtl/recovery/ks_recovery_timer.sv dv/recovery/tb_recovery_timer.sv \
-        --top-module tb_recovery_timer
+        rtl/recovery/ks_recovery_timer.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv \
+        dv/recovery/tb_recovery_timer.sv --top-module tb_recovery_timer
       ;;
     *)
       echo "unknown model $model"

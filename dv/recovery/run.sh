@@ -20,7 +20,8 @@ echo "== build tb_recovery_timer"
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal \
   --coverage-line --coverage-user dv/coverage/rtl_only.vlt --build-jobs "$jobs" -Irtl/lib -GNUM_CTX=6 -Mdir "$build/obj" -o tb_recovery_timer \
   rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/recovery/ks_recovery_timer.sv \
-  dv/recovery/tb_recovery_timer.sv --top-module tb_recovery_timer >"$build/build.log" 2>&1; then
+  dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/recovery/tb_recovery_timer.sv \
+  --top-module tb_recovery_timer >"$build/build.log" 2>&1; then
   tail -n 20 "$build/build.log"
   echo "build failed, log $build/build.log"
   echo "0 passed, ${#tests[@]} failed"

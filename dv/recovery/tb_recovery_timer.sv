@@ -3,10 +3,9 @@
 // The model is updated with blocking assignments in the clocked monitor
 /* verilator lint_off BLKSEQ */
 
-`timescale 1ns / 1ps
-
 module tb_recovery_timer;
   import ks_pkg::*;
+  import ks_unit_tb_pkg::*;
 
   parameter int unsigned NUM_CTX = 6;
 
@@ -27,11 +26,13 @@ module tb_recovery_timer;
   } write_t;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
+  logic rst_n;
+  always #5 clk = !clk;
 
-  // Enter reset with an edge, so the checks of the design see it at the first clock
-  initial rst_n = 1'b0;
-  always #1 clk = !clk;
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
 
   logic [23:0] read_timeout;
   logic wr_valid;
@@ -58,11 +59,8 @@ module tb_recovery_timer;
   );
 
   string test_name;
-  longint unsigned cycle = 0;
   longint unsigned cycle_limit;
   longint unsigned since_reset = 0;
-  int unsigned passed = 0;
-  int unsigned failed = 0;
   int unsigned expiries = 0;
   int unsigned repeats = 0;
 
@@ -78,19 +76,9 @@ module tb_recovery_timer;
   write_t write_queue[$];
   ctx_t disarm_queue[$];
 
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      $display("[%0d] FAIL %s", cycle, what);
-    end
-  endfunction
-
   function automatic void finish_test();
     $display("[%0d] %0d expiries, %0d repeats", cycle, expiries, repeats);
-    $display("%s: %0d passed, %0d failed", test_name, passed, failed);
-    $finish;
+    tb_finish(test_name);
   endfunction
 
   function automatic void clear_model();
@@ -118,12 +106,12 @@ module tb_recovery_timer;
     longint unsigned age;
     string what;
     if (c >= NUM_CTX) begin
-      check(1'b0, $sformatf("expiry of context %0d, outside the %0d contexts", c, NUM_CTX));
+      tb_fail($sformatf("expiry of context %0d, outside the %0d contexts", c, NUM_CTX));
     end else if (armed[c] && armed_seq[c] == tag.seq) begin
       age = cycle - armed_at[c];
-      check(must_expire[c], $sformatf("expiry of context %0d, whose read timeout is off", c));
+      tb_check(must_expire[c], $sformatf("expiry of context %0d, whose read timeout is off", c));
       what = $sformatf("context %0d expired %0d cycles after it was armed", c, age);
-      check(age >= Earliest && age <= Latest, what);
+      tb_check(age >= Earliest && age <= Latest, what);
       end_read(c);
       must_expire[c] = 1'b0;
       disarm_queue.push_back(ctx_t'(c));
@@ -132,7 +120,7 @@ module tb_recovery_timer;
       repeats++;
     end else begin
       what = $sformatf("expiry of context %0d sequence %0d, not armed since reset", c, tag.seq);
-      check(1'b0, what);
+      tb_fail(what);
     end
   endfunction
 
@@ -163,10 +151,7 @@ module tb_recovery_timer;
   // Monitor: apply every write and expiry to the model at the edge that takes it
   always @(posedge clk) begin
     cycle = cycle + 1;
-    if (cycle == cycle_limit) begin
-      check(1'b0, $sformatf("watchdog: test still running after %0d cycles", cycle_limit));
-      finish_test();
-    end
+    if (tb_watchdog(cycle_limit)) finish_test();
     if (!rst_n) begin
       since_reset = 0;
     end else begin
@@ -218,15 +203,15 @@ module tb_recovery_timer;
         late++;
       end
     end
-    check(late == 0, $sformatf("%s: %0d reads not expired after %0d cycles", what, late, Latest));
+    tb_check(late == 0, $sformatf("%s: %0d reads not expired after %0d cycles", what, late, Latest
+             ));
   endtask
 
   task automatic apply_reset(input int unsigned length);
-    rst_n = 1'b0;
+    u_reset.enter_now();
     clear_model();
     wait_cycles(length);
-    @(negedge clk);
-    rst_n = 1'b1;
+    u_reset.leave();
   endtask
 
   // Arm every context in turn, some of whose reads end early
@@ -278,13 +263,13 @@ module tb_recovery_timer;
       apply_reset(1 + $urandom_range(3));
       expiries = 0;
       wait_cycles(2 * Latest);
-      check(expiries == 0, $sformatf("round %0d: no expiry after reset", round));
+      tb_check(expiries == 0, $sformatf("round %0d: no expiry after reset", round));
 
       $display("[%0d] round %0d: one read after reset", cycle, round);
       arm($urandom_range(NUM_CTX - 1));
       wait_writes();
       settle($sformatf("round %0d after reset", round));
-      check(expiries == 1, $sformatf("round %0d: %0d expiries after reset", round, expiries));
+      tb_check(expiries == 1, $sformatf("round %0d: %0d expiries after reset", round, expiries));
       expiries = 0;
     end
   endtask
@@ -295,6 +280,8 @@ module tb_recovery_timer;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 1000000;
     void'($urandom(seed));
+    show_passes = $test$plusargs("trace");
+    u_reset.power_on();
     $display("test %s, seed %0d, %0d contexts, expiries %0d to %0d cycles after arming", test_name,
              seed, NUM_CTX, Earliest, Latest);
     read_timeout = Timeout;
@@ -304,9 +291,9 @@ module tb_recovery_timer;
     case (test_name)
       "basic": test_basic();
       "reset": test_reset();
-      default: check(1'b0, $sformatf("unknown test %s", test_name));
+      default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
-    check(passed > 0, "checks were made");
+    tb_check(passed > 0, "checks were made");
     finish_test();
   end
 
