@@ -169,13 +169,15 @@ models of the unit's neighbours, random stalls on every port, reset in
 mid-traffic and random initial state. Each run script takes a build folder and
 optional test names.
 
-The unit testbenches share their check counters, closing result line, CRC and
-payload beat helpers (``dv/lib/ks_unit_tb_pkg.sv``) and their reset driver
-(``dv/lib/ks_tb_reset.sv``). The two stripe testbenches also share the source
-model of the stripe job stream (``dv/lib/ks_tb_stream_source.sv``). The reset
-driver takes reset low just after time zero, so every asynchronous reset sees
-an edge before the first clock, and no testbench turns assertions off at
-reset.
+The unit testbenches share their check counters, closing result line, cycle
+watchdog, CRC and payload beat helpers (``dv/lib/ks_unit_tb_pkg.sv``) and their
+reset driver (``dv/lib/ks_tb_reset.sv``), which the library testbenches use
+too. The two stripe testbenches also share the source model of the stripe job
+stream (``dv/lib/ks_tb_stream_source.sv``). The reset driver takes reset low
+just after time zero, so every asynchronous reset sees an edge before the first
+clock, and no testbench turns assertions off at reset. The unit run scripts
+judge each test alike (``dv/lib/record.sh``): it passes only with exit code 0,
+a closing line with no failed check and no assertion error in its log.
 
 .. list-table::
    :header-rows: 1

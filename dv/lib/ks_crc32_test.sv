@@ -40,12 +40,13 @@ module ks_crc32_test #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   // Start reset with a falling edge, as the flops reset on the edge
-  initial begin
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-  end
+  initial u_reset.power_on();
 
   ks_crc32 u_dut (
       .clk_i           (clk),
@@ -218,7 +219,7 @@ module ks_crc32_test #(
     if (in_ready || out_valid) begin
       error("outputs high in reset");
     end
-    rst_n = 1'b1;
+    u_reset.release_now();
     #1;
     if (in_ready) begin
       error("in_ready high in the release cycle");
@@ -261,7 +262,7 @@ module ks_crc32_test #(
         begin
           repeat (2 + $urandom_range(3)) @(negedge clk);
           #2;
-          rst_n = 1'b0;
+          u_reset.enter_now();
         end
       join_any
       disable fork;
@@ -273,7 +274,7 @@ module ks_crc32_test #(
       expected.delete();
       results = 0;
       repeat (2) @(negedge clk);
-      rst_n = 1'b1;
+      u_reset.release_now();
       send(random_message(1 + $urandom_range(80)), 0, 1'b1);
     end
     drain("reset in mid-message", 1);

@@ -31,6 +31,11 @@ module ks_cshift_test #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   ks_cshift #(
       .LANES(LANES),
       .LEFT (LEFT),
@@ -88,8 +93,7 @@ module ks_cshift_test #(
 
   initial begin
     // Start reset on an edge, while the inputs keep their random initial values
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
+    u_reset.power_on();
     done_o = 1'b0;
     void'($urandom(SEED));
     direction = LEFT ? "left" : "right";
@@ -104,7 +108,7 @@ module ks_cshift_test #(
     end
     @(negedge clk);
     z = '0;
-    rst_n = 1'b1;
+    u_reset.release_now();
 
     // Every z and every shift
     errors = 0;

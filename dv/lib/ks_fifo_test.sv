@@ -34,12 +34,13 @@ module ks_fifo_test #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   // Start reset with a falling edge, as the flops reset on the edge
-  initial begin
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-  end
+  initial u_reset.power_on();
 
   ks_fifo #(
       .WIDTH  (WIDTH),
@@ -112,7 +113,7 @@ module ks_fifo_test #(
   task automatic apply_reset(int unsigned cycles);
     @(negedge clk);
     #2;
-    rst_n = 1'b0;
+    u_reset.enter_now();
     #1;
     for (int unsigned i = 0; i < cycles; i++) begin
       if (in_ready || out_valid || count != '0) begin
@@ -122,7 +123,7 @@ module ks_fifo_test #(
     end
     model.delete();
     held  = 1'b0;
-    rst_n = 1'b1;
+    u_reset.release_now();
   endtask
 
   // Hold a transfer across the release and check when it is taken
@@ -168,7 +169,7 @@ module ks_fifo_test #(
     if (in_ready || out_valid) begin
       error("outputs high in reset");
     end
-    rst_n = 1'b1;
+    u_reset.release_now();
     first_access();
     report({name, ": reset and first access"}, errors);
 

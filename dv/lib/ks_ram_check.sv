@@ -38,6 +38,11 @@ module ks_ram_check #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   if (!TWO_PORT) begin : g_sp
     ks_ram_sp #(
         .WIDTH(WIDTH),
@@ -134,8 +139,7 @@ module ks_ram_check #(
 
   initial begin
     // Start reset on an edge, while the inputs keep their random initial values
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
+    u_reset.power_on();
     done_o = 1'b0;
     state = SEED * 32'h9E3779B9 + 1;
     kind = TWO_PORT ? "ram_1r1w" : "ram_sp";
@@ -161,7 +165,7 @@ module ks_ram_check #(
     req = 1'b0;
     we = 1'b0;
     re = 1'b0;
-    rst_n = 1'b1;
+    u_reset.release_now();
 
     // Fill every word, then read it back
     for (int unsigned a = 0; a < DEPTH; a++) begin

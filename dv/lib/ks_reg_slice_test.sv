@@ -29,12 +29,13 @@ module ks_reg_slice_test #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   // Start reset with a falling edge, as the flops reset on the edge
-  initial begin
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-  end
+  initial u_reset.power_on();
 
   ks_reg_slice #(
       .WIDTH(WIDTH)
@@ -107,7 +108,7 @@ module ks_reg_slice_test #(
     if (in_ready || out_valid) begin
       error("outputs high in reset");
     end
-    rst_n = 1'b1;
+    u_reset.release_now();
     #1;
     if (in_ready) begin
       error("in_ready high in the release cycle");
@@ -155,7 +156,7 @@ module ks_reg_slice_test #(
       repeat (10 + $urandom_range(40)) step(70, 50);
       @(negedge clk);
       #3;
-      rst_n = 1'b0;
+      u_reset.enter_now();
       #1;
       if (in_ready || out_valid) begin
         error("outputs not cleared at reset");
@@ -164,7 +165,7 @@ module ks_reg_slice_test #(
       model.delete();
       held = 1'b0;
       out_held = 1'b0;
-      rst_n = 1'b1;
+      u_reset.release_now();
       repeat (200) step(60, 60);
     end
     while (model.size() != 0) step(0, 100);

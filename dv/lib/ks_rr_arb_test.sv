@@ -27,12 +27,13 @@ module ks_rr_arb_test #(
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   // Start reset with a falling edge, as the flops reset on the edge
-  initial begin
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-  end
+  initial u_reset.power_on();
 
   ks_rr_arb #(
       .N(N)
@@ -127,11 +128,11 @@ module ks_rr_arb_test #(
     errors = 0;
     repeat (N / 2 + 1) step('1, 1'b1);
     @(negedge clk);
-    rst_n = 1'b0;
+    u_reset.enter_now();
     req = '0;
     advance = 1'b0;
     @(negedge clk);
-    rst_n = 1'b1;
+    u_reset.release_now();
     next  = 0;
     step('1, 1'b1);
     repeat (2 * N) step(N'({$urandom, $urandom}), 1'b1);

@@ -14,12 +14,13 @@ module ks_rst_sync_test (
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  ks_tb_reset u_reset (
+      .clk_i (clk),
+      .rst_no(rst_n)
+  );
+
   // Start reset with a falling edge, as the flops reset on the edge
-  initial begin
-    rst_n = 1'b1;
-    #1;
-    rst_n = 1'b0;
-  end
+  initial u_reset.power_on();
 
   ks_rst_sync u_dut (
       .clk_i (clk),
@@ -34,7 +35,7 @@ module ks_rst_sync_test (
       errors++;
       $display("  rst_sync: output high in reset at %0t", $time);
     end
-    rst_n = 1'b1;
+    u_reset.release_now();
     for (int unsigned edge_count = 1; edge_count <= 3; edge_count++) begin
       @(posedge clk);
       #1;
@@ -45,7 +46,7 @@ module ks_rst_sync_test (
     end
     repeat ($urandom_range(4)) @(posedge clk);
     #3;
-    rst_n = 1'b0;
+    u_reset.enter_now();
     #1;
     if (rst_sync_n) begin
       errors++;

@@ -81,13 +81,14 @@ rm -rf "$build/ram_array.trace" "$build/ram_macro.trace" "$build/cov"
 mkdir -p "$build/cov"
 
 # Every module, with the RAM wrappers as arrays
-if build_tb lib ks_lib_tb "$tb/ks_lib_tb_pkg.sv" "${lib_rtl[@]}" "$tb/ks_ram_check.sv" \
+if build_tb lib ks_lib_tb "$tb/ks_lib_tb_pkg.sv" "$tb/ks_tb_reset.sv" "${lib_rtl[@]}" "$tb/ks_ram_check.sv" \
   "$tb"/ks_{fifo,reg_slice,rr_arb,cshift,popcount,crc32,rst_sync,ram}_test.sv "$tb/ks_lib_tb.sv"; then
   run_tb lib "+trace=$build/ram_array.trace"
 fi
 
 # RAM wrappers built from ASAP7 macro tiles
-if build_tb ram_macro ks_ram_tb -DKS_ASAP7_MACROS "$tb/ks_lib_tb_pkg.sv" "${lib_rtl[@]}" \
+if build_tb ram_macro ks_ram_tb -DKS_ASAP7_MACROS "$tb/ks_lib_tb_pkg.sv" "$tb/ks_tb_reset.sv" \
+  "${lib_rtl[@]}" \
   "${models[@]}" "$tb/ks_fifo_test.sv" "$tb/ks_ram_check.sv" "$tb/ks_ram_test.sv" \
   "$tb/ks_ram_tb.sv"; then
   run_tb ram_macro "+trace=$build/ram_macro.trace"

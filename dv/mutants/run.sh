@@ -110,13 +110,14 @@ build_model() {
       ;;
     lib)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib dv/lib/ks_lib_tb_pkg.sv \
-        rtl/lib/ks_*.sv dv/lib/ks_ram_check.sv \
+        dv/lib/ks_tb_reset.sv rtl/lib/ks_*.sv dv/lib/ks_ram_check.sv \
         dv/lib/ks_{fifo,reg_slice,rr_arb,cshift,popcount,crc32,rst_sync,ram}_test.sv \
         dv/lib/ks_lib_tb.sv --top-module ks_lib_tb
       ;;
     lib_macro)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib -DKS_ASAP7_MACROS \
-        dv/lib/ks_lib_tb_pkg.sv rtl/lib/ks_*.sv syn/asap7/models/*.sv dv/lib/ks_fifo_test.sv \
+        dv/lib/ks_lib_tb_pkg.sv dv/lib/ks_tb_reset.sv rtl/lib/ks_*.sv syn/asap7/models/*.sv \
+        dv/lib/ks_fifo_test.sv \
         dv/lib/ks_ram_check.sv dv/lib/ks_ram_test.sv dv/lib/ks_ram_tb.sv --top-module ks_ram_tb
       ;;
     soft_dec)
