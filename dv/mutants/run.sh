@@ -110,13 +110,14 @@ build_model() {
       ;;
     lib)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib dv/lib/ks_lib_tb_pkg.sv \
-        rtl/lib/ks_*.sv dv/lib/ks_ram_check.sv \
+        dv/lib/ks_tb_reset.sv rtl/lib/ks_*.sv dv/lib/ks_ram_check.sv \
         dv/lib/ks_{fifo,reg_slice,rr_arb,cshift,popcount,crc32,rst_sync,ram}_test.sv \
         dv/lib/ks_lib_tb.sv --top-module ks_lib_tb
       ;;
     lib_macro)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib -DKS_ASAP7_MACROS \
-        dv/lib/ks_lib_tb_pkg.sv rtl/lib/ks_*.sv syn/asap7/models/*.sv dv/lib/ks_fifo_test.sv \
+        dv/lib/ks_lib_tb_pkg.sv dv/lib/ks_tb_reset.sv rtl/lib/ks_*.sv syn/asap7/models/*.sv \
+        dv/lib/ks_fifo_test.sv \
         dv/lib/ks_ram_check.sv dv/lib/ks_ram_test.sv dv/lib/ks_ram_tb.sv --top-module ks_ram_tb
       ;;
     soft_dec)
@@ -143,8 +144,8 @@ build_model() {
     profile)
       verilator "${vflags[@]}" -Irtl/lib -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv \
         rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv \
-        rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile.sv dv/profile/tb_profile.sv \
-        --top-module tb_profile
+        rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile.sv dv/lib/ks_unit_tb_pkg.sv \
+        dv/lib/ks_tb_reset.sv dv/profile/tb_profile.sv --top-module tb_profile
       ;;
     staging | staging_small)
       params=(-GNUM_SLOTS=272 -GNUM_CTX=264)
@@ -169,13 +170,13 @@ build_model() {
       verilator "${vflags[@]}" -Irtl/lib -I"$obj" "${params[@]}" rtl/ks_pkg.sv \
         rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv rtl/regs/ks_regs_stat.sv rtl/regs/ks_regs_log.sv \
         rtl/regs/ks_regs.sv rtl/profile/ks_profile.sv rtl/profile/ks_profile_fetch.sv \
-        rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv dv/regs/tb_regs_header.sv \
-        --top-module tb_regs_header
+        rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv dv/lib/ks_unit_tb_pkg.sv \
+        dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv --top-module tb_regs_header
       ;;
     timer)
       verilator "${vflags[@]}" -Irtl/lib -GNUM_CTX=6 rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv \
-        rtl/recovery/ks_recovery_timer.sv dv/recovery/tb_recovery_timer.sv \
-        --top-module tb_recovery_timer
+        rtl/recovery/ks_recovery_timer.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv \
+        dv/recovery/tb_recovery_timer.sv --top-module tb_recovery_timer
       ;;
     *)
       echo "unknown model $model"

@@ -43,7 +43,7 @@ run_test() {
 echo "== build tb_recovery_timer"
 if verilator "${flags[@]}" -GNUM_CTX=6 -Mdir "$build/obj" -o tb_recovery_timer \
   rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/recovery/ks_recovery_timer.sv \
-  dv/recovery/tb_recovery_timer.sv --top-module tb_recovery_timer >"$build/build.log" 2>&1; then
+  dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/recovery/tb_recovery_timer.sv --top-module tb_recovery_timer >"$build/build.log" 2>&1; then
   for entry in "${tests[@]}"; do
     read -r name seed <<<"$entry"
     run_test "$name" "$build/obj/tb_recovery_timer" "$name" "$seed" "timer_$name"
