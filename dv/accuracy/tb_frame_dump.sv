@@ -64,7 +64,7 @@ module tb_frame_dump;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 4;
     if (!$value$plusargs("page=%d", page)) page = 0;
     if (!$value$plusargs("limit=%d", limit)) limit = 20;
-    if (!$value$plusargs("norm=%d", norm)) norm = 11;
+    if (!$value$plusargs("norm=%d", norm)) norm = 12;
     prof  = ref_load_profile({cases_dir, "/", prof_name, ".prof"});
     words = ref_load_cw({cases_dir, "/", prof_name, ".cw"});
 
