@@ -132,6 +132,20 @@ module ks_tb_chan
     return waiting.size() + active.size();
   endfunction
 
+  // Count the soft reads waiting or sending, and the hard reads sending
+  function automatic int unsigned soft_in_flight();
+    int unsigned n = 0;
+    foreach (waiting[i]) if (waiting[i].req.strobes > 1) n++;
+    foreach (active[i]) if (active[i].req.strobes > 1) n++;
+    return n;
+  endfunction
+
+  function automatic int unsigned hard_active();
+    int unsigned n = 0;
+    foreach (active[i]) if (active[i].req.strobes <= 1) n++;
+    return n;
+  endfunction
+
   function automatic int unsigned held_count();
     int unsigned n = 0;
     foreach (waiting[i]) if (waiting[i].held) n++;

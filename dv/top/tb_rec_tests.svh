@@ -801,27 +801,67 @@ class rec_tests extends top_tests;
 
   // Soft-read input rate while hard traffic runs
   static task test_soft_rate();
-    int from;
+    localparam int HardInFlight = 8;
+    localparam longint unsigned Limit = 3_000_000;
+    int soft_tags[$];
+    int hard_tags[$];
+    int index;
+    int soft_left;
+    longint unsigned start;
     longint unsigned offered;
     longint unsigned taken;
+    longint unsigned beside;
     real rate;
+    real beside_share;
+    desc_t d;
     start_recovery();
     u_chan.beat_valid_percent = 100;
     u_chan.req_ready_percent = 100;
-    from = first_tag();
     soft_beats_offered = 0;
     soft_beats_taken = 0;
+    soft_beats_beside_hard = 0;
     for (int i = 0; i < 40; i++) begin
-      if (i % 4 == 0) void'(submit_at(0, big_name, i, DieSoft, new_group(), PageSoft));
-      else void'(submit_at(0, big_name, i, DieClean, new_group(), PageRetry));
+      if (i % 4 == 0) begin
+        d = submit_at(0, big_name, i, DieSoft, new_group(), PageSoft);
+        soft_tags.push_back(int'(d.tag));
+      end else begin
+        d = submit_at(0, big_name, i, DieClean, new_group(), PageRetry);
+        hard_tags.push_back(int'(d.tag));
+      end
     end
-    wait_jobs(3_000_000, "soft_rate");
+
+    // Keep hard jobs in flight while a soft read is at the channel. The first hard jobs end long
+    // before the recovery of the soft jobs reaches its soft read, so without this top-up the
+    // soft planes would stream beside other soft reads or alone.
+    index = 40;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      soft_left = 0;
+      foreach (soft_tags[i]) if (!jobs[soft_tags[i]].completed) soft_left++;
+      for (int i = hard_tags.size() - 1; i >= 0; i--) begin
+        if (jobs[hard_tags[i]].completed) hard_tags.delete(i);
+      end
+      if (u_chan.soft_in_flight() > 0 && hard_tags.size() < HardInFlight) begin
+        d = submit_at(0, big_name, index, DieClean, new_group(), PageRetry);
+        hard_tags.push_back(int'(d.tag));
+        index++;
+      end
+    end while (soft_left > 0 && cycle - start <= Limit);
+    note($sformatf("soft_rate: soft jobs done, %0d hard jobs submitted beside them", index - 40));
+    wait_jobs(Limit, "soft_rate");
+
     offered = soft_beats_offered;
     taken = soft_beats_taken;
+    beside = soft_beats_beside_hard;
     rate = offered == 0 ? 0.0 : real'(taken) / real'(offered);
+    beside_share = offered == 0 ? 0.0 : real'(beside) / real'(offered);
     $display("soft_rate: %0d soft-plane beats taken in %0d cycles offered, %0.3f per cycle", taken,
              offered, rate);
+    $display("soft_rate: %0.3f of the offered cycles had a hard read sending beats", beside_share);
     require(taken > 1000, "soft planes streamed");
+    require(beside_share >= 0.5, $sformatf(
+            "hard traffic beside %0.3f of the soft-plane beats, at least 0.5", beside_share));
     require(rate >= 0.9, $sformatf("soft-plane input rate %0.3f, at least 0.9", rate));
     check_idle("soft_rate");
   endtask

@@ -310,13 +310,16 @@ module tb_top;
     end
   end
 
-  // Count soft-plane beats offered and taken at the flash data input
+  // Count soft-plane beats offered and taken at the flash data input, and those offered while
+  // a hard read sends beats
   longint unsigned soft_beats_offered = 0;
   longint unsigned soft_beats_taken = 0;
+  longint unsigned soft_beats_beside_hard = 0;
   always @(posedge clk) begin
     if (rst_n && fd_tvalid && !fd_tuser.error && fd_tuser.plane != 0) begin
       soft_beats_offered++;
       if (fd_tready) soft_beats_taken++;
+      if (u_chan.hard_active() > 0) soft_beats_beside_hard++;
     end
   end
 
