@@ -556,6 +556,12 @@ module ks_soft_dec
   // APP, hard decisions and hard-read bits; load and unload never overlap
   // decoding. The decision copy gives the syndrome pass and the unload a
   // second word a cycle.
+  //
+  // The load and write-back ports are ORed, not selected, because a select
+  // by the load write enable fans out to every data bit and misses timing.
+  // This relies on each writer driving zero while it does not write and on
+  // the two never writing in the same cycle. The hard-read port takes the
+  // same OR of the load address and the write-back read address.
 
   logic unload_phase;
   logic app_we;
@@ -566,8 +572,8 @@ module ks_soft_dec
 
   assign unload_phase = state_q == StUnload;
   assign app_we = load_app_we || write_app_we;
-  assign app_waddr = load_app_we ? load_app_waddr : write_app_waddr;
-  assign app_wdata = load_app_we ? load_app_wdata : write_app_wdata;
+  assign app_waddr = load_app_waddr | write_app_waddr;
+  assign app_wdata = load_app_wdata | write_app_wdata;
   assign app_re = unload_phase ? unload_re : read_app_re;
   assign app_raddr = unload_phase ? unload_raddr : read_app_raddr;
 
@@ -613,7 +619,7 @@ module ks_soft_dec
       .rst_ni(rst_ni),
       .req_i  (load_app_we || write_hard_re),
       .we_i   (load_app_we),
-      .addr_i (load_app_we ? load_app_waddr : write_hard_raddr),
+      .addr_i (load_app_waddr | write_hard_raddr),
       .wdata_i(load_hard_wdata),
       .rdata_o(hard_rdata)
   );
@@ -663,6 +669,11 @@ module ks_soft_dec
 
   `KS_ASSERT(hard_port_one_a, !(load_app_we && write_hard_re))
   `KS_ASSERT(corrected_bound_a, 32'(corrected_q) <= MaxCols * MaxZ)
+
+  // Both writers idle at zero, which the ORed write ports rely on
+  `KS_ASSERT(load_idle_zero_a, !load_app_we |-> load_app_waddr == '0 && load_app_wdata == '0)
+  `KS_ASSERT(write_idle_zero_a, !write_app_we |-> write_app_waddr == '0 && write_app_wdata == '0)
+  `KS_ASSERT(hard_read_idle_zero_a, !write_hard_re |-> write_hard_raddr == '0)
 
   `KS_COVER(syndrome_pass_c, state_q == StSyndrome && synd_done)
   `KS_COVER(early_stop_c, state_q == StDrain && flush_q && fifo_count != '0)

@@ -362,9 +362,11 @@ module ks_soft_dec_load
         soft_q[p][b] <= bit_value;
       end
     end
-    waddr_q <= word_addr_q;
+    // Zero the APP port between writes, because the decoder ORs it with the
+    // write-back port instead of selecting between them
+    waddr_q <= word_valid_q ? word_addr_q : '0;
     for (int p = 0; p < LANES; p++) begin
-      wdata_q[p] <= AppW'(signed'(llr_q[soft_q[p]])) <<< ChanShift;
+      wdata_q[p] <= word_valid_q ? AppW'(signed'(llr_q[soft_q[p]])) <<< ChanShift : '0;
       hard_q[p]  <= seven_q ? soft_q[p] > 3'd3 : soft_q[p] > 3'd1;
     end
   end

@@ -231,15 +231,18 @@ module ks_soft_dec_write
     ) u_shift (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .z_i    (width_i),
+        .z_i    (valid_q[1] ? width_i : '0),
         .shift_i(valid_q[1] ? LaneShiftW'(update_q[1].rot) : '0),
         .data_i (plane_in),
         .data_o (plane_out)
     );
   end
 
+  // Zero the APP port between writes, because the decoder ORs it with the
+  // load port. The shifters give zero for an idle z.
   assign app_we_o = valid_q[3];
-  assign app_waddr_o = {update_q[3].col[ColAddrW-1:0], update_q[3].word[WordW-1:0]};
+  assign app_waddr_o = valid_q[3] ? {update_q[3].col[ColAddrW-1:0], update_q[3].word[WordW-1:0]} :
+      '0;
   assign app_wdata_o = unrotated;
 
   // Corrected bits: a flip to a value unlike the hard read adds one, a flip
@@ -252,7 +255,8 @@ module ks_soft_dec_write
   logic [2:1] count_valid_q;
 
   assign hard_re_o = valid_q[2];
-  assign hard_raddr_o = {update_q[2].col[ColAddrW-1:0], update_q[2].word[WordW-1:0]};
+  assign hard_raddr_o = valid_q[2] ? {update_q[2].col[ColAddrW-1:0], update_q[2].word[WordW-1:0]} :
+      '0;
 
   for (genvar j = 0; j < LANES; j++) begin : g_flip_count
     assign away[j] = flipped[j] && (unrotated[j][AppW-1] ^ hard_rdata_i[j]);
