@@ -24,6 +24,9 @@ package ks_soft_dec_pkg;
   // Channel values enter the APP times four
   localparam int unsigned ChanShift = 2;
 
+  // APP sums saturate at plus and minus this, leaving the most negative code unused
+  localparam logic signed [AppW:0] AppMax = (1 << (AppW - 1)) - 1;
+
   // Per-lane check storage: normalized minima, index of min1, sign product
   typedef struct packed {
     logic sign;

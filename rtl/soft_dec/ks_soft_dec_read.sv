@@ -79,7 +79,6 @@ module ks_soft_dec_read
   localparam int unsigned CreditW = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned CountW = $clog2(2 * LANES + 1);
   localparam logic [AbsW-1:0] AbsMax = '1;
-  localparam logic signed [AppW:0] AppMax = (1 << (AppW - 1)) - 1;
 
   // Issue
 

@@ -69,7 +69,6 @@ module ks_soft_dec_write
 
   localparam int unsigned Grain = rot_grain(MAX_Z, LANES);
   localparam int unsigned LaneShiftW = $clog2(LANES);
-  localparam logic signed [AppW:0] AppMax = (1 << (AppW - 1)) - 1;
   localparam int unsigned CountW = $clog2(LANES + 1);
 
   update_t head_update;
