@@ -332,6 +332,7 @@ module ks_soft_dec
 
   logic load_app_we;
   logic [AppAddrW-1:0] load_app_waddr;
+  logic [AppAddrW-1:0] load_app_next_waddr;
   logic [LANES-1:0][AppW-1:0] load_app_wdata;
   logic [LANES-1:0] load_hard_wdata;
 
@@ -339,32 +340,33 @@ module ks_soft_dec
       .LANES(LANES),
       .MAX_Z(MAX_Z)
   ) u_load (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (load_start),
-      .slots_i        (disp_q.slot),
-      .seven_i        (disp_q.strobes == StrobeW'(7)),
-      .llr_i          (llr_q),
-      .nb_i           (geom.nb),
-      .zu_i           (zu),
-      .split_i        (split),
-      .lane_mask_i    (lane_mask_q),
-      .busy_o         (load_busy),
-      .done_o         (load_done),
-      .count_valid_o  (load_count_valid),
-      .count_o        (load_count),
-      .rd_req_valid_o (rd_req_valid_o),
-      .rd_req_ready_i (rd_req_ready_i),
-      .rd_req_o       (rd_req_o),
-      .rd_data_valid_i(rd_data_valid_i),
-      .rd_data_i      (rd_data_i),
-      .free_valid_o   (free_valid_o),
-      .free_ready_i   (free_ready_i),
-      .free_slot_o    (free_slot_o),
-      .app_we_o       (load_app_we),
-      .app_waddr_o    (load_app_waddr),
-      .app_wdata_o    (load_app_wdata),
-      .hard_wdata_o   (load_hard_wdata)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (load_start),
+      .slots_i         (disp_q.slot),
+      .seven_i         (disp_q.strobes == StrobeW'(7)),
+      .llr_i           (llr_q),
+      .nb_i            (geom.nb),
+      .zu_i            (zu),
+      .split_i         (split),
+      .lane_mask_i     (lane_mask_q),
+      .busy_o          (load_busy),
+      .done_o          (load_done),
+      .count_valid_o   (load_count_valid),
+      .count_o         (load_count),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_o        (rd_req_o),
+      .rd_data_valid_i (rd_data_valid_i),
+      .rd_data_i       (rd_data_i),
+      .free_valid_o    (free_valid_o),
+      .free_ready_i    (free_ready_i),
+      .free_slot_o     (free_slot_o),
+      .app_we_o        (load_app_we),
+      .app_waddr_o     (load_app_waddr),
+      .app_next_waddr_o(load_app_next_waddr),
+      .app_wdata_o     (load_app_wdata),
+      .hard_wdata_o    (load_hard_wdata)
   );
 
   // Edge sequencer
@@ -562,20 +564,28 @@ module ks_soft_dec
   // This relies on each writer driving zero while it does not write and on
   // the two never writing in the same cycle. The hard-read port takes the
   // same OR of the load address and the write-back read address.
+  //
+  // The write address reaches every APP and decision macro, so it is
+  // registered here from the addresses a cycle ahead and drives the macros
+  // with no gate after the flop. The write-back reads the hard-read bits a
+  // cycle ahead of its APP write at the same address.
 
   logic unload_phase;
   logic app_we;
-  logic [AppAddrW-1:0] app_waddr;
+  logic [AppAddrW-1:0] app_waddr_q;
   logic [LANES-1:0][AppW-1:0] app_wdata;
   logic app_re;
   logic [AppAddrW-1:0] app_raddr;
 
   assign unload_phase = state_q == StUnload;
   assign app_we = load_app_we || write_app_we;
-  assign app_waddr = load_app_waddr | write_app_waddr;
   assign app_wdata = load_app_wdata | write_app_wdata;
   assign app_re = unload_phase ? unload_re : read_app_re;
   assign app_raddr = unload_phase ? unload_raddr : read_app_raddr;
+
+  always_ff @(posedge clk_i) begin
+    app_waddr_q <= load_app_next_waddr | write_hard_raddr;
+  end
 
   ks_ram_1r1w #(
       .WIDTH(LANES * AppW),
@@ -584,7 +594,7 @@ module ks_soft_dec
       .clk_i  (clk_i),
       .rst_ni(rst_ni),
       .we_i   (app_we),
-      .waddr_i(app_waddr),
+      .waddr_i(app_waddr_q),
       .wdata_i(app_wdata),
       .re_i   (app_re),
       .raddr_i(app_raddr),
@@ -604,7 +614,7 @@ module ks_soft_dec
       .clk_i  (clk_i),
       .rst_ni(rst_ni),
       .we_i   (app_we),
-      .waddr_i(app_waddr),
+      .waddr_i(app_waddr_q),
       .wdata_i(decision_wdata),
       .re_i   (unload_phase ? unload_re : read_hard_re),
       .raddr_i(unload_phase ? unload_hard_raddr : read_hard_raddr),
@@ -674,6 +684,8 @@ module ks_soft_dec
   `KS_ASSERT(load_idle_zero_a, !load_app_we |-> load_app_waddr == '0 && load_app_wdata == '0)
   `KS_ASSERT(write_idle_zero_a, !write_app_we |-> write_app_waddr == '0 && write_app_wdata == '0)
   `KS_ASSERT(hard_read_idle_zero_a, !write_hard_re |-> write_hard_raddr == '0)
+  `KS_ASSERT(load_waddr_match_a, load_app_we |-> app_waddr_q == load_app_waddr)
+  `KS_ASSERT(write_waddr_match_a, write_app_we |-> app_waddr_q == write_app_waddr)
 
   `KS_COVER(syndrome_pass_c, state_q == StSyndrome && synd_done)
   `KS_COVER(early_stop_c, state_q == StDrain && flush_q && fifo_count != '0)

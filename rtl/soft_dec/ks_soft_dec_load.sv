@@ -47,6 +47,7 @@ module ks_soft_dec_load
     // APP and hard-read writes
     output logic                          app_we_o,
     output logic [AppAddrW-1:0]           app_waddr_o,
+    output logic [AppAddrW-1:0]           app_next_waddr_o,
     output logic [   LANES-1:0][AppW-1:0] app_wdata_o,
     output logic [   LANES-1:0]           hard_wdata_o
 );
@@ -333,6 +334,10 @@ module ks_soft_dec_load
   logic [LANES-1:0][AppW-1:0] wdata_q;
   logic [LANES-1:0] hard_q;
   logic word_last_q;
+  logic [AppAddrW-1:0] next_waddr;
+
+  // Give the address a cycle ahead, zero when no write follows
+  assign next_waddr = word_valid_q ? word_addr_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -364,7 +369,7 @@ module ks_soft_dec_load
     end
     // Zero the APP port between writes, because the decoder ORs it with the
     // write-back port instead of selecting between them
-    waddr_q <= word_valid_q ? word_addr_q : '0;
+    waddr_q <= next_waddr;
     for (int p = 0; p < LANES; p++) begin
       wdata_q[p] <= word_valid_q ? AppW'(signed'(llr_q[soft_q[p]])) <<< ChanShift : '0;
       hard_q[p]  <= seven_q ? soft_q[p] > 3'd3 : soft_q[p] > 3'd1;
@@ -373,6 +378,7 @@ module ks_soft_dec_load
 
   assign app_we_o = write_q;
   assign app_waddr_o = waddr_q;
+  assign app_next_waddr_o = next_waddr;
   assign app_wdata_o = wdata_q;
   assign hard_wdata_o = hard_q;
 
