@@ -95,13 +95,13 @@ the first of that list.
 ## Results
 
 These figures come from `syn/flow/run.sh` through the make target in each row.
-`make synth` runs every row except the partial one. Only the soft decoder with
-its 10-bit APP fails.
+`make synth` runs every row except the partial one. Every row meets
+2,353 ps.
 
 | Unit | Make target | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | 105,197 | 65 `fakeregfile_128x64` | +436.8 | 22,373 |
@@ -120,11 +120,22 @@ The decoder, staging, recovery, enterprise top and linked rows were run on the
 current RTL, one large synthesis at a time on a heavily loaded machine. The
 hard decoder and staging rows came out identical to their earlier runs. The
 8-bit soft decoder row and the linked run were taken on the soft decoder RTL
-before its APP widened to 10 bits. The 10-bit row fails on every path from the
-load unit's APP write enable through the write-port select of the APP and
-decision RAMs, which now steers 1,280 data bits, and the linked run has not
-been repeated with it. Rerun `make syn-soft-dec syn-ent-link` after the fix. The rows of the smaller units and the client build were
-not rerun, so the client build row predates the current recovery RTL.
+before its APP widened to 10 bits, and the linked run has not been repeated
+with the 10-bit soft decoder. Rerun `make syn-ent-link` to time it. The rows of
+the smaller units and the client build were not rerun, so the client build row
+predates the current recovery RTL.
+
+The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, with
+every path starting at the load unit's APP write enable and running through
+the write-port select. With the select replaced by an OR of the two writers, it
+still failed at -62.1 ps on 462 endpoints, all of them write-address pins of
+the 60 APP and six decision macros (66 macros times seven address bits). Each
+address net was driven by one small gate (AO21x1) into 66 macro pins, about
+330 fF and 2.1 ns, because nothing buffers such a net before placement. The
+write address now comes straight from a register, and the row above is the
+run after that change. Its worst path is the read address of the APP macros
+(+6.6 ps), which has the same shape: one gate after the select between the
+unload and phase-one read addresses drives 60 macro pins.
 
 The linked enterprise run holds the top (113,934 cells), three hard decoders,
 the soft decoder, staging and recovery, and times every path between them.
@@ -136,7 +147,8 @@ the linked run has less than +309.0 ps, no path across a unit boundary has
 less either.
 
 Wall-clock times on that machine were 57 minutes for the hard decoder,
-24 minutes for the soft decoder, 33 minutes for staging, 25 minutes for
+24 minutes for the 8-bit soft decoder (59 minutes for the 10-bit one on a
+more heavily loaded machine), 33 minutes for staging, 25 minutes for
 recovery, 24 minutes for the enterprise top with black boxes, and 6 to 13
 minutes for a linked run (link and timing, about 5 GB of memory). The client
 build took 64 minutes in an earlier run.
