@@ -78,7 +78,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register and read-timeout testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout and recovery finish queue testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table and the soft decoder's APP scoreboard at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
@@ -100,7 +100,7 @@ release. Targets are the requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.21 GB/s at 3.06 iterations | `make test` (top-level `throughput`, which fails below 3.0 iterations) |
-| Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 (1,160 word passes and 80.5 stall and overhead cycles) | `make soft-speed`, also in `make test` |
+| Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` (another seed) | `make test`, `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on both builds | `make test` (top-level `recovery_bound`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`) |
@@ -123,10 +123,10 @@ parasitics:
 | Unit (enterprise) | Cells | Macros | Worst slack | Make target |
 |---|---|---|---|---|
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
-| Soft decoder | 328,762 | 215 | -131.3 ps (462 endpoints fail) | `make syn-soft-dec` |
+| Soft decoder | 327,758 | 215 | +6.6 ps | `make syn-soft-dec` |
 | Staging with the soft-bit assembler | 241,831 | 183 | +992.1 ps | `make syn-staging` |
 | Recovery | 105,197 | 65 | +436.8 ps | `make syn-recovery` |
-| Tracker | 7,563 | 32 | +368.1 ps | `make syn-tracker` |
+| Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
 | Stripe | 20,498 | 8 | +1,043.7 ps | `make syn-stripe` |
 | Profile | 15,607 | 27 | +735.2 ps | `make syn-profile` |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` |
@@ -157,12 +157,15 @@ No other unit has been laid out yet.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The soft decoder misses 2.353 ns after synthesis (-131.3 ps, 462 endpoints,
-  `make syn-soft-dec`) since its APP widened to 10 bits. Every failing path
-  runs from the load unit's APP write enable through the write-port select of
-  the APP and decision RAMs, which now steers 1,280 data bits. The select is
-  to be split (one flop per RAM, or writers that drive zero when idle and are
-  OR-ed). The 8-bit APP met timing at +309.0 ps.
+- The soft decoder meets 2.353 ns after synthesis by only +6.6 ps
+  (`make syn-soft-dec`). Its worst path is the read address of the APP
+  macros, where one gate after the select between the unload and phase-one
+  read addresses drives 60 macro pins. Registering the read address, as was
+  done for the write address, would remove it.
+- The soft decoder's idle-zero assertions (`load_idle_zero_a`,
+  `write_idle_zero_a`) need at least two clock edges while reset is asserted,
+  because the zeroed data flops have no reset. Nothing is written before a
+  frame loads, so a shorter reset could only fire the assertions.
 - Layout (`make pnr`) has run on the tracker alone, which passes. The other
   small units and the reduced decoders, staging and recovery have not been laid
   out. The reduced rows of `syn/pnr/units.txt` were only elaborated, and the
@@ -181,7 +184,9 @@ found by a probe or a review, with its reason.
   at the recovery settings and job ports, which carry a 30% input budget.
 - The threshold tracker chooses its port grant a cycle ahead to keep its
   ready outputs registered, so a port that starts to offer while the other
-  holds the grant waits one cycle.
+  holds the grant waits one cycle, as the specification states.
+- The tracker's `one_ready_a` assertion follows from the way its two ready
+  flops are loaded, so only a change to those lines can fire it.
 - The top-level `soft_rate` test fails and is listed in
   `dv/top/known_failing.txt`: the soft-plane input rate is 0.876 of offered
   cycles against its limit of 0.9. It was 0.953 before the changes of this
@@ -197,19 +202,32 @@ found by a probe or a review, with its reason.
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N: the figures hold at N = 11, while
   the reset value of `SOFT_CTRL` is N = 12, which gives ratios of 1.24, 1.07
-  and 1.07 against the float model at its own N = 12. The Python and
+  and 1.07 against the float model at its own N = 12. The reset value stays at
+  N = 12 because at N = 11 the soft decode of one job of the top-level
+  `recovery_bound` test (enterprise build, seed 141) stops at 20 iterations
+  and the job ends UNCORRECTABLE. The Python and
   SystemVerilog models never differ on the clip of |Q| at 63, because it only
   changes a message below N = 8.
 - The soft decoder holds one frame at a time, so its load and unload do not
   overlap decoding. Below Q = 128 its load is limited by APP writes (about 2.7
   cycles a staging row at Z = 48).
 - Coverage counts Verilator's statement and branch points, so a continuous
-  assignment carries none. Four cover points of the RTL are hit by no test
-  (the soft decoder's `credit_stall_c`, `held_stall_c` and
-  `flush_behind_load_c`, and recovery's `both_finish_c`), and fourteen
-  uncovered places have no test. Both are listed as gaps in the test plan. The
-  hard decoder's arms that end in a return are excluded, because Verilator
-  never counts them.
+  assignment carries none. Every cover point of the RTL is required by
+  `make coverage`. Recovery's `both_finish_c` is reached only by the finish
+  queue testbench, because no top-level test hits its one-cycle window, and
+  the member-finish hold arm of `ks_recovery_out` is never taken in the block
+  because the stripe unit is always ready. Thirteen uncovered places have no
+  test and are listed as gaps in the test plan. The hard decoder's arms that
+  end in a return are excluded, because Verilator never counts them.
+- The soft decoder's APP saturation at plus and minus 511 cannot act on frame
+  data, because the APP of a bit is at most 436 in magnitude (4 x 16 + 12 x
+  31). Its comparators are dead logic for frame data, and line coverage counts
+  their arms as hit all the same.
+- The soft reference model takes its APP limit from the design's `AppW`
+  instead of the specification's 511, so a wrong `AppW` would move both.
+- The clip of |Q| at 63 changes a soft decoder result only below N = 8, and
+  seldom there. Only the soft decoder test `clip` sees it, on six frames at
+  N = 6 that the generator searched for.
 - The formal proofs run at small sizes (four slots and contexts, 32 lanes,
   FIFOs of four and five entries) and take their inputs as constrained in the
   test plan. Larger sizes are checked by the same assertions in simulation.
@@ -229,8 +247,6 @@ found by a probe or a review, with its reason.
 - A rebuilt payload that fails its own CRC check can only follow a fault inside
   the block, so `ErrRebuildCrc` is reached only in the stripe unit testbench,
   by a model that reports a wrong CRC outcome.
-- The profile and register testbenches keep their own check helpers and reset
-  at time zero instead of the shared unit testbench package.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`); `make lint` checks the RTL separately.
 - A clean-clone run of `.ci/run` with an empty HOME passed in 28 minutes 24
