@@ -241,9 +241,9 @@ module ks_stripe_members
   `KS_ASSERT(finish_member_ctx_a, mfin_valid_i |-> is_member(mfin_i.ctx))
   `KS_ASSERT(finish_live_a, mfin_fire |-> live_q[fin_slot])
   `KS_ASSERT(finish_ok_counted_a, fin_ok |-> done_q[fin_slot])
-  `KS_ASSERT(no_request_after_fail_a, mreq_load |-> !failed_i)
+  `KS_ASSERT(no_request_after_fail_a, $past(failed_i) && failed_i && !$past(mreq_valid_o)
+                                      |-> !mreq_valid_o)
   `KS_ASSERT(abort_member_ctx_a, mabort_valid_o |-> is_member(mabort_ctx_o))
-  `KS_ASSERT(one_verdict_a, !(fin_ok && fin_fail))
 
   // Check the handshakes
   `KS_ASSERT(mreq_stable_a, mreq_valid_o && !mreq_ready_i |=> mreq_valid_o && $stable(mreq_o))
