@@ -106,7 +106,7 @@ repeated in the latest round.
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | not rerun | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
-| `ks_recovery` | `make syn-recovery` | not rerun | 105,197 | 65 `fakeregfile_128x64` | +436.8 | 22,373 |
+| `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | not rerun | 28,812 | 0 | +1,202.5 | 4,684 |
 | `ks_intake` | `make syn-intake` | not rerun | 23,533 | 6 | +1,130.5 | 4,970 |
 | `ks_postdec` | `make syn-postdec` | not rerun | 23,152 | 0 | +748.9 | 4,014 |
