@@ -108,7 +108,7 @@ repeated in the latest round.
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | not rerun | 28,812 | 0 | +1,202.5 | 4,684 |
-| `ks_intake` | `make syn-intake` | not rerun | 23,533 | 6 | +1,130.5 | 4,970 |
+| `ks_intake` | `make syn-intake` | d137a4c | 23,533 | 6 | +1,130.5 | 4,970 |
 | `ks_postdec` | `make syn-postdec` | d137a4c | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | not rerun | 20,498 | 8 | +1,043.7 | 3,809 |
 | `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
