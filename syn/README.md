@@ -95,8 +95,8 @@ the first of that list.
 ## Results
 
 These figures come from `syn/flow/run.sh` through the make target in each row.
-`make synth` runs every row except the partial one. The soft decoder with its
-10-bit APP and the tracker fail. The third column names the commit that a row was taken
+`make synth` runs every row except the partial one. Only the soft decoder with
+its 10-bit APP fails. The third column names the commit that a row was taken
 on. A row marked "not rerun" is from an earlier run on older RTL and was not
 repeated in the latest round.
 
@@ -112,7 +112,7 @@ repeated in the latest round.
 | `ks_postdec` | `make syn-postdec` | d137a4c | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | not rerun | 20,498 | 8 | +1,043.7 | 3,809 |
 | `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
-| `ks_tracker` | `make syn-tracker` | d137a4c | 7,565 | 32 `fakeregfile_128x64` | -105.5 (1 endpoint fails) | 2,931 |
+| `ks_tracker` | `make syn-tracker` | bb5a067 | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | not rerun | 683,840 | 272 | +371.6 | 115,158 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
