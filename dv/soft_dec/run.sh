@@ -11,7 +11,7 @@ build=$(cd "$build" && pwd)
 # Builds as name, LANES and MAX_Z; SOFT_BUILDS picks some of them
 all_builds=("ent 128 256" "cli 32 128")
 wanted=${SOFT_BUILDS:-ent cli}
-tests=(profiles mixed xchk limits fail wrong strobes norm reload reset random)
+tests=(profiles mixed xchk limits fail wrong strobes norm reload reset random credit held flush)
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint
   -Wno-style -Irtl/lib --build-jobs 2 --coverage-line --coverage-user dv/coverage/rtl_only.vlt)
 refs=(dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv)
@@ -35,20 +35,7 @@ else
   dut=()
 fi
 
-# Record one test result from its closing line
-record() {
-  local name=$1 rc=$2 log=$3
-  local line
-  line=$(grep -E "^[a-z_]+: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|%Error|Assertion" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 # Build and run the reference self-test, unless only named tests are asked for
 if (($# == 0)) && [[ ${MODEL:-0} != 1 ]]; then

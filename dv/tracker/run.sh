@@ -23,25 +23,7 @@ known=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
-# Record one test result from its log, keeping known failures apart
-record() {
-  local name=$1 rc=$2 log=$3
-  local line listed=0
-  line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  grep -qE "^$name([[:space:]]|$)" "$known_list" 2> /dev/null && listed=1
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]]; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-    [[ $listed -eq 1 ]] && echo "note: $name passes but is listed as known failing"
-  elif [[ $listed -eq 1 ]]; then
-    known=$((known + 1))
-    echo "known failing: $name (exit $rc, ${line:-no result line}), log $log"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|Error|error" "$log" | sed 's/^/  /'
-  fi
-}
+source dv/lib/record.sh
 
 echo "== build tb_tracker"
 if ! verilator "${flags[@]}" --build-jobs "$jobs" --Mdir "$build/obj" -o tb_tracker \
