@@ -116,32 +116,46 @@ repeated in the latest round.
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | not rerun | 683,840 | 272 | +371.6 | 115,158 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
-| `ks_ldpc_ent` linked whole | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
+| `ks_ldpc_ent` linked whole, soft decoder with its 10-bit APP | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
+| `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
-The decoder, staging, recovery, enterprise top and linked rows were run on the
-current RTL, one large synthesis at a time on a heavily loaded machine. The
-hard decoder and staging rows came out identical to their earlier runs. The
-8-bit soft decoder row and the linked run were taken on the soft decoder RTL
-before its APP widened to 10 bits. The 10-bit row fails on every path from the
-load unit's APP write enable through the write-port select of the APP and
-decision RAMs, which now steers 1,280 data bits, and the linked run has not
-been repeated with it. Rerun `make syn-soft-dec syn-ent-link` after the fix. The rows of the smaller units and the client build were
-not rerun, so the client build row predates the current recovery RTL.
+Every row marked with a commit was run in one round on a heavily loaded
+machine, at most two units at a time. The hard decoder, staging, intake,
+post-decode, profile and 10-bit soft decoder rows came out identical to their
+earlier runs. Recovery grew by 219 cells and lost 17.5 ps against its earlier
+run, which predates its current RTL. The
+tracker row was taken after the tracker picked its key by the registered port
+grant (main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one
+endpoint, from `up_valid_i` through the port select of the set index into
+`b_set_q` and the read address of its 32 macros. The stripe and register rows
+were taken after the stripe change of main at a015bf1. The client build row was
+taken on bb5a067, before that stripe change.
 
-The linked enterprise run holds the top (113,934 cells), three hard decoders,
-the soft decoder, staging and recovery, and times every path between them.
-Its worst paths are the soft decoder's own, from the APP write enable to the
-write address of its `fakeregfile_128x64` macros (four stages with a large
-fanout before placement). The worst path of the top is the profile list
-address into its `fakeram7_2048x39` macro (+530.6 ps). Because no endpoint of
-the linked run has less than +309.0 ps, no path across a unit boundary has
-less either.
+The 10-bit soft decoder fails on 462 endpoints, which are exactly the seven
+low write-address pins of the 66 `fakeregfile_128x64` macros of the APP (60)
+and decision (6) RAMs. Each of those address bits leaves the write-port select
+(`app_waddr` in `ks_soft_dec`, load or decode writer by `load_app_we`) as one
+cell that drives all 66 macros (330 fF, 2.1 ns before placement). With the
+8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
+that decoder met timing. The select is to be split, for example
+with an address flop per RAM column group after the select, so that no address
+net drives more than a few macros. Rerun `make syn-soft-dec syn-ent-link` after
+the fix.
 
-Wall-clock times on that machine were 57 minutes for the hard decoder,
-24 minutes for the soft decoder, 33 minutes for staging, 25 minutes for
-recovery, 24 minutes for the enterprise top with black boxes, and 6 to 13
-minutes for a linked run (link and timing, about 5 GB of memory). The client
-build took 64 minutes in an earlier run.
+The linked enterprise run holds the top (113,794 cells), three hard decoders,
+the soft decoder, staging and recovery, and times every path between them. It
+was taken with every netlist from d137a4c, so its top predates the tracker and
+stripe changes, and its soft decoder has the 10-bit APP. Its only failing
+endpoints are the soft decoder's 462 above, with the same slack as the unit on
+its own. The worst path outside the soft decoder is the profile list address
+into its `fakeram7_2048x39` macro in the top (+552.3 ps). Every other endpoint,
+across unit boundaries included, has its worst path at +766.6 ps or more.
+
+Wall-clock times in this round were 72 minutes for the hard decoder,
+31 minutes for the soft decoder, 34 minutes for staging, 25 minutes for
+recovery, 22 minutes for the enterprise top with black boxes, 2 to 5 minutes
+for each small unit and 12 minutes for the linked run (link and timing, about
+5 GB of memory).
 
 The hard decoder with its hierarchy kept has 332,389 cells and 44 macros, split
 as follows (`make syn-hard-dec-blocks`).
