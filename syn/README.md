@@ -95,15 +95,16 @@ the first of that list.
 ## Results
 
 These figures come from `syn/flow/run.sh` through the make target in each row.
-`make synth` runs every row except the partial one. Only the soft decoder with
-its 10-bit APP fails. The third column names the commit that a row was taken
+`make synth` runs every row except the partial one. The rows of the current
+RTL meet 2,353 ps. The third column names the commit that a row was taken
 on. A row marked "not rerun" is from an earlier run on older RTL and was not
 repeated in the latest round.
 
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | b8a3fad | 327,758 | 215 | +6.6 | 55,767 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
@@ -131,16 +132,19 @@ endpoint, from `up_valid_i` through the port select of the set index into
 were taken after the stripe change of main at a015bf1. The client build row was
 taken on bb5a067, before that stripe change.
 
-The 10-bit soft decoder fails on 462 endpoints, which are exactly the seven
-low write-address pins of the 66 `fakeregfile_128x64` macros of the APP (60)
-and decision (6) RAMs. Each of those address bits leaves the write-port select
-(`app_waddr` in `ks_soft_dec`, load or decode writer by `load_app_we`) as one
-cell that drives all 66 macros (330 fF, 2.1 ns before placement). With the
-8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
-that decoder met timing. The select is to be split, for example
-with an address flop per RAM column group after the select, so that no address
-net drives more than a few macros. Rerun `make syn-soft-dec syn-ent-link` after
-the fix.
+The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
+exactly the seven low write-address pins of the 66 `fakeregfile_128x64` macros
+of the APP (60) and decision (6) RAMs. Each of those address bits left the
+write-port select (`app_waddr` in `ks_soft_dec`, load or decode writer by
+`load_app_we`) as one small gate (AO21x1) that drove all 66 macro pins, about
+330 fF and 2.1 ns, because nothing buffers such a net before placement. With
+the 8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
+that decoder met timing. With the select replaced by an OR of the two writers,
+it still failed at -62.1 ps on the same 462 pins. The write address now comes
+straight from a register (b8a3fad), and the first row is the run after that
+change. Its worst path is the read address of the APP macros (+6.6 ps), which
+has the same shape: one gate after the select between the unload and phase-one
+read addresses drives 60 macro pins.
 
 The linked enterprise run holds the top (113,794 cells), three hard decoders,
 the soft decoder, staging and recovery, and times every path between them. It
