@@ -108,10 +108,10 @@ repeated in the latest round.
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
-| `ks_regs` | `make syn-regs` | not rerun | 28,812 | 0 | +1,202.5 | 4,684 |
+| `ks_regs` | `make syn-regs` | 2234734 | 28,812 | 0 | +1,202.5 | 4,684 |
 | `ks_intake` | `make syn-intake` | d137a4c | 23,533 | 6 | +1,130.5 | 4,970 |
 | `ks_postdec` | `make syn-postdec` | d137a4c | 23,152 | 0 | +748.9 | 4,014 |
-| `ks_stripe` | `make syn-stripe` | not rerun | 20,498 | 8 | +1,043.7 | 3,809 |
+| `ks_stripe` | `make syn-stripe` | 2234734 | 20,465 | 8 | +1,043.6 | 3,809 |
 | `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
 | `ks_tracker` | `make syn-tracker` | bb5a067 | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | not rerun | 683,840 | 272 | +371.6 | 115,158 |
@@ -129,7 +129,8 @@ tracker row was taken after the tracker picked its key by the registered port
 grant (main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one
 endpoint, from `up_valid_i` through the port select of the set index into
 `b_set_q` and the read address of its 32 macros. The stripe and register rows
-were taken after the stripe change of main at a015bf1. The client build row was
+were taken after the stripe change of main at a015bf1, and the register RTL
+there is the same as on d137a4c. The client build row was
 taken on bb5a067, before that stripe change.
 
 The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
