@@ -103,7 +103,7 @@ repeated in the latest round.
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | b8a3fad | 327,758 | 215 | +6.6 | 55,767 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
@@ -114,7 +114,7 @@ repeated in the latest round.
 | `ks_stripe` | `make syn-stripe` | 2234734 | 20,465 | 8 | +1,043.6 | 3,809 |
 | `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
 | `ks_tracker` | `make syn-tracker` | bb5a067 | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | not rerun | 683,840 | 272 | +371.6 | 115,158 |
+| `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
 | `ks_ldpc_ent` linked whole, soft decoder with its 10-bit APP | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
@@ -143,7 +143,7 @@ the 8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
 that decoder met timing. With the select replaced by an OR of the two writers,
 it still failed at -62.1 ps on the same 462 pins. The write address now comes
 straight from a register (b8a3fad), and the first row is the run after that
-change. Its worst path is the read address of the APP macros (+6.6 ps), which
+change, repeated on e256425 with the same figures. Its worst path is the read address of the APP macros (+6.6 ps), which
 has the same shape: one gate after the select between the unload and phase-one
 read addresses drives 60 macro pins.
 
