@@ -95,8 +95,8 @@ the first of that list.
 ## Results
 
 These figures come from `syn/flow/run.sh` through the make target in each row.
-`make synth` runs every row except the partial one. The rows of the current
-RTL meet 2,353 ps. The third column names the commit that a row was taken
+`make synth` runs every row except the partial one. Every row of the current
+RTL meets 2,353 ps. The third column names the commit that a row was taken
 on. A row marked "not rerun" is from an earlier run on older RTL and was not
 repeated in the latest round.
 
@@ -117,21 +117,23 @@ repeated in the latest round.
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
-| `ks_ldpc_ent` linked whole, soft decoder with its 10-bit APP | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
+| `ks_ldpc_ent` linked whole, soft decoder with its registered write address | `make syn-ent-link` | e256425, other netlists from d137a4c | 1,772,583 | 668 | +6.6 | 239,307 |
+| `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
 Every row marked with a commit was run in one round on a heavily loaded
 machine, at most two units at a time. The hard decoder, staging, intake,
-post-decode, profile and 10-bit soft decoder rows came out identical to their
-earlier runs. Recovery grew by 219 cells and lost 17.5 ps against its earlier
-run, which predates its current RTL. The
-tracker row was taken after the tracker picked its key by the registered port
-grant (main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one
-endpoint, from `up_valid_i` through the port select of the set index into
-`b_set_q` and the read address of its 32 macros. The stripe and register rows
-were taken after the stripe change of main at a015bf1, and the register RTL
-there is the same as on d137a4c. The client build row was
-taken on bb5a067, before that stripe change.
+post-decode, profile, register and 10-bit soft decoder rows came out identical
+to their earlier runs on the same RTL. Recovery grew by 219 cells and lost
+17.5 ps against its earlier run, which predates its current RTL. The tracker
+row was taken after the tracker picked its key by the registered port grant
+(main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one endpoint,
+from `up_valid_i` through the port select of the set index into `b_set_q` and
+the read address of its 32 macros. The stripe and register rows were taken
+after the stripe change of main at a015bf1, and the register RTL there is the
+same as on d137a4c. A later change of the stripe members' assertions
+(897d013) was not synthesized. The client build row was taken on bb5a067,
+before that stripe change, and it grew by 6,878 cells against its earlier run.
 
 The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
 exactly the seven low write-address pins of the 66 `fakeregfile_128x64` macros
@@ -142,25 +144,31 @@ write-port select (`app_waddr` in `ks_soft_dec`, load or decode writer by
 the 8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
 that decoder met timing. With the select replaced by an OR of the two writers,
 it still failed at -62.1 ps on the same 462 pins. The write address now comes
-straight from a register (b8a3fad), and the first row is the run after that
-change, repeated on e256425 with the same figures. Its worst path is the read address of the APP macros (+6.6 ps), which
-has the same shape: one gate after the select between the unload and phase-one
-read addresses drives 60 macro pins.
+straight from a register (b8a3fad), and the first soft decoder row is the run
+after that change, taken on e256425. Its worst path is the read address of the
+APP macros (+6.6 ps), which has the same shape: one AO21x1 after the select
+between the unload and phase-one read addresses drives 60 macro pins (300 fF,
+1.9 ns). A change that moves the read address to a register in the same way
+would give the most margin back.
 
 The linked enterprise run holds the top (113,794 cells), three hard decoders,
-the soft decoder, staging and recovery, and times every path between them. It
-was taken with every netlist from d137a4c, so its top predates the tracker and
-stripe changes, and its soft decoder has the 10-bit APP. Its only failing
-endpoints are the soft decoder's 462 above, with the same slack as the unit on
-its own. The worst path outside the soft decoder is the profile list address
-into its `fakeram7_2048x39` macro in the top (+552.3 ps). Every other endpoint,
-across unit boundaries included, has its worst path at +766.6 ps or more.
+the soft decoder, staging and recovery, and times every path between them. Its
+first row was linked from the soft decoder netlist of e256425 and the top,
+hard decoder, staging and recovery netlists of d137a4c. The hard decoder,
+staging and recovery RTL is the same on both commits, but the top predates the
+tracker and stripe changes. Its worst path is the soft decoder's own APP read
+address (+6.6 ps, the same as the unit on its own). The worst path outside the
+soft decoder is the profile list address into its `fakeram7_2048x39` macro in
+the top (+552.3 ps). Every endpoint whose worst path crosses a unit boundary
+has at least +852.2 ps, because the ten worst start and end pairs all lie
+inside one unit. The second row is the same link with the soft decoder of
+d137a4c, whose 462 write-address pins are its only failing endpoints.
 
-Wall-clock times in this round were 72 minutes for the hard decoder,
+Wall-clock times in this round were 72 minutes for the hard decoder, 29 to
 31 minutes for the soft decoder, 34 minutes for staging, 25 minutes for
-recovery, 22 minutes for the enterprise top with black boxes, 2 to 5 minutes
-for each small unit and 12 minutes for the linked run (link and timing, about
-5 GB of memory).
+recovery, 22 minutes for the enterprise top with black boxes, 74 minutes for
+the client build, 2 to 5 minutes for each small unit and 8 to 12 minutes for a
+linked run (link and timing, about 5 GB of memory).
 
 The hard decoder with its hierarchy kept has 332,389 cells and 44 macros, split
 as follows (`make syn-hard-dec-blocks`).
