@@ -124,7 +124,7 @@ repeated in the latest round.
 Every row marked with a commit was run in one round on a heavily loaded
 machine, at most two units at a time. The hard decoder, staging, intake,
 post-decode, profile, register and 10-bit soft decoder rows came out identical
-to their earlier runs on the same RTL. Recovery grew by 219 cells and lost
+to their earlier runs. Recovery grew by 219 cells and lost
 17.5 ps against its earlier run, which predates its current RTL. The tracker
 row was taken after the tracker picked its key by the registered port grant
 (main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one endpoint,
@@ -148,8 +148,8 @@ straight from a register (b8a3fad), and the first soft decoder row is the run
 after that change, taken on e256425. Its worst path is the read address of the
 APP macros (+6.6 ps), which has the same shape: one AO21x1 after the select
 between the unload and phase-one read addresses drives 60 macro pins (300 fF,
-1.9 ns). A change that moves the read address to a register in the same way
-would give the most margin back.
+1.9 ns). Driving the read address from a register in the same way would take
+that gate off the path.
 
 The linked enterprise run holds the top (113,794 cells), three hard decoders,
 the soft decoder, staging and recovery, and times every path between them. Its
