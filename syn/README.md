@@ -95,63 +95,80 @@ the first of that list.
 ## Results
 
 These figures come from `syn/flow/run.sh` through the make target in each row.
-`make synth` runs every row except the partial one. Every row meets
-2,353 ps.
+`make synth` runs every row except the partial one. Every row of the current
+RTL meets 2,353 ps. The third column names the commit that a row was taken
+on. A row marked "not rerun" is from an earlier run on older RTL and was not
+repeated in the latest round.
 
-| Unit | Make target | Cells | Macros | Worst slack (ps) | Endpoints |
-|---|---|---|---|---|---|
-| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | 327,758 | 215 | +6.6 | 55,767 |
-| `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | 310,038 | 195 | +309.0 | 52,478 |
-| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
-| `ks_recovery` | `make syn-recovery` | 105,197 | 65 `fakeregfile_128x64` | +436.8 | 22,373 |
-| `ks_regs` | `make syn-regs` | 28,812 | 0 | +1,202.5 | 4,684 |
-| `ks_intake` | `make syn-intake` | 23,533 | 6 | +1,130.5 | 4,970 |
-| `ks_postdec` | `make syn-postdec` | 23,152 | 0 | +748.9 | 4,014 |
-| `ks_stripe` | `make syn-stripe` | 20,498 | 8 | +1,043.7 | 3,809 |
-| `ks_profile` | `make syn-profile` | 15,607 | 27 | +735.2 | 3,980 |
-| `ks_tracker` | `make syn-tracker` | 7,563 | 32 `fakeregfile_128x64` | +368.1 | 2,929 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | 683,840 | 272 | +371.6 | 115,158 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 113,934 | 73 | +530.6 | 20,886 |
-| `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | 1,444,746 | 453 | +530.6 | 183,911 |
-| `ks_ldpc_ent` linked whole | `make syn-ent-link` | 1,754,784 | 648 | +309.0 | 236,016 |
+| Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
+|---|---|---|---|---|---|---|
+| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
+| `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
+| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
+| `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
+| `ks_regs` | `make syn-regs` | 2234734 | 28,812 | 0 | +1,202.5 | 4,684 |
+| `ks_intake` | `make syn-intake` | d137a4c | 23,533 | 6 | +1,130.5 | 4,970 |
+| `ks_postdec` | `make syn-postdec` | d137a4c | 23,152 | 0 | +748.9 | 4,014 |
+| `ks_stripe` | `make syn-stripe` | 2234734 | 20,465 | 8 | +1,043.6 | 3,809 |
+| `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
+| `ks_tracker` | `make syn-tracker` | bb5a067 | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
+| `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
+| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
+| `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
+| `ks_ldpc_ent` linked whole, soft decoder with its registered write address | `make syn-ent-link` | e256425, other netlists from d137a4c | 1,772,583 | 668 | +6.6 | 239,307 |
+| `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
+| `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
-The decoder, staging, recovery, enterprise top and linked rows were run on the
-current RTL, one large synthesis at a time on a heavily loaded machine. The
-hard decoder and staging rows came out identical to their earlier runs. The
-8-bit soft decoder row and the linked run were taken on the soft decoder RTL
-before its APP widened to 10 bits, and the linked run has not been repeated
-with the 10-bit soft decoder. Rerun `make syn-ent-link` to time it. The rows of
-the smaller units and the client build were not rerun, so the client build row
-predates the current recovery RTL.
+Every row marked with a commit was run in one round on a heavily loaded
+machine, at most two units at a time. The hard decoder, staging, intake,
+post-decode, profile, register and 10-bit soft decoder rows came out identical
+to their earlier runs. Recovery grew by 219 cells and lost
+17.5 ps against its earlier run, which predates its current RTL. The tracker
+row was taken after the tracker picked its key by the registered port grant
+(main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one endpoint,
+from `up_valid_i` through the port select of the set index into `b_set_q` and
+the read address of its 32 macros. The stripe and register rows were taken
+after the stripe change of main at a015bf1, and the register RTL there is the
+same as on d137a4c. A later change of the stripe members' assertions
+(897d013) was not synthesized. The client build row was taken on bb5a067,
+before that stripe change, and it grew by 6,878 cells against its earlier run.
 
-The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, with
-every path starting at the load unit's APP write enable and running through
-the write-port select. With the select replaced by an OR of the two writers, it
-still failed at -62.1 ps on 462 endpoints, all of them write-address pins of
-the 60 APP and six decision macros (66 macros times seven address bits). Each
-address net was driven by one small gate (AO21x1) into 66 macro pins, about
-330 fF and 2.1 ns, because nothing buffers such a net before placement. The
-write address now comes straight from a register, and the row above is the
-run after that change. Its worst path is the read address of the APP macros
-(+6.6 ps), which has the same shape: one gate after the select between the
-unload and phase-one read addresses drives 60 macro pins.
+The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
+exactly the seven low write-address pins of the 66 `fakeregfile_128x64` macros
+of the APP (60) and decision (6) RAMs. Each of those address bits left the
+write-port select (`app_waddr` in `ks_soft_dec`, load or decode writer by
+`load_app_we`) as one small gate (AO21x1) that drove all 66 macro pins, about
+330 fF and 2.1 ns, because nothing buffers such a net before placement. With
+the 8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
+that decoder met timing. With the select replaced by an OR of the two writers,
+it still failed at -62.1 ps on the same 462 pins. The write address now comes
+straight from a register (b8a3fad), and the first soft decoder row is the run
+after that change, taken on e256425. Its worst path is the read address of the
+APP macros (+6.6 ps), which has the same shape: one AO21x1 after the select
+between the unload and phase-one read addresses drives 60 macro pins (300 fF,
+1.9 ns). Driving the read address from a register in the same way would take
+that gate off the path.
 
-The linked enterprise run holds the top (113,934 cells), three hard decoders,
-the soft decoder, staging and recovery, and times every path between them.
-Its worst paths are the soft decoder's own, from the APP write enable to the
-write address of its `fakeregfile_128x64` macros (four stages with a large
-fanout before placement). The worst path of the top is the profile list
-address into its `fakeram7_2048x39` macro (+530.6 ps). Because no endpoint of
-the linked run has less than +309.0 ps, no path across a unit boundary has
-less either.
+The linked enterprise run holds the top (113,794 cells), three hard decoders,
+the soft decoder, staging and recovery, and times every path between them. Its
+first row was linked from the soft decoder netlist of e256425 and the top,
+hard decoder, staging and recovery netlists of d137a4c. The hard decoder,
+staging and recovery RTL is the same on both commits, but the top predates the
+tracker and stripe changes. Its worst path is the soft decoder's own APP read
+address (+6.6 ps, the same as the unit on its own). The worst path outside the
+soft decoder is the profile list address into its `fakeram7_2048x39` macro in
+the top (+552.3 ps). Every endpoint whose worst path crosses a unit boundary
+has at least +852.2 ps, because the ten worst start and end pairs all lie
+inside one unit. The second row is the same link with the soft decoder of
+d137a4c, whose 462 write-address pins are its only failing endpoints.
 
-Wall-clock times on that machine were 57 minutes for the hard decoder,
-24 minutes for the 8-bit soft decoder (59 minutes for the 10-bit one on a
-more heavily loaded machine), 33 minutes for staging, 25 minutes for
-recovery, 24 minutes for the enterprise top with black boxes, and 6 to 13
-minutes for a linked run (link and timing, about 5 GB of memory). The client
-build took 64 minutes in an earlier run.
+Wall-clock times in this round were 72 minutes for the hard decoder, 29 to
+31 minutes for the soft decoder, 34 minutes for staging, 25 minutes for
+recovery, 22 minutes for the enterprise top with black boxes, 74 minutes for
+the client build, 2 to 5 minutes for each small unit and 8 to 12 minutes for a
+linked run (link and timing, about 5 GB of memory).
 
 The hard decoder with its hierarchy kept has 332,389 cells and 44 macros, split
 as follows (`make syn-hard-dec-blocks`).
