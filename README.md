@@ -125,23 +125,24 @@ parasitics:
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
 | Soft decoder | 327,758 | 215 | +6.6 ps | `make syn-soft-dec` |
 | Staging with the soft-bit assembler | 241,831 | 183 | +992.1 ps | `make syn-staging` |
-| Recovery | 105,197 | 65 | +436.8 ps | `make syn-recovery` |
+| Recovery | 105,416 | 65 | +419.3 ps | `make syn-recovery` |
 | Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
-| Stripe | 20,498 | 8 | +1,043.7 ps | `make syn-stripe` |
+| Stripe | 20,465 | 8 | +1,043.6 ps | `make syn-stripe` |
 | Profile | 15,607 | 27 | +735.2 ps | `make syn-profile` |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` |
 | Intake | 23,533 | 6 | +1,130.5 ps | `make syn-intake` |
 | Registers | 28,812 | 0 | +1,202.5 ps | `make syn-regs` |
-| Enterprise top, decoders, staging and recovery as black boxes | 113,934 | 73 | +530.6 ps | `make syn-enterprise-bb` |
-| Enterprise build whole, unit netlists linked into the top, soft decoder before its 10-bit APP | 1,754,784 | 648 | +309.0 ps | `make syn-ent-link` |
-| Client build whole | 683,840 | 272 | +371.6 ps | `make syn-client` |
+| Enterprise top, decoders, staging and recovery as black boxes | 113,794 | 73 | +552.3 ps | `make syn-enterprise-bb` |
+| Enterprise build whole, unit netlists linked into the top | 1,772,583 | 668 | +6.6 ps | `make syn-ent-link` |
+| Client build whole | 690,718 | 279 | +427.4 ps | `make syn-client` |
 
 The linked enterprise run times every path between the top, the three hard
-decoders, the soft decoder, staging and recovery in one OpenSTA run. It was
-taken with the soft decoder of the 8-bit APP, and its worst path lies inside
-that decoder. The tracker, stripe, profile, post-decode, intake, register and
-client rows were not rerun after the last changes to those units and to
-recovery. Details are in `syn/README.md`.
+decoders, the soft decoder, staging and recovery in one OpenSTA run. Its
+worst path is the soft decoder's APP read address (+6.6 ps), and every
+endpoint whose worst path crosses a unit boundary has at least +852.2 ps. Its
+top, hard decoder, staging and recovery netlists predate the tracker's key
+select and the stripe change of this release, and the client row predates the
+stripe change. The commit of each row is in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, details in `syn/pnr/README.md`):
@@ -178,9 +179,12 @@ found by a probe or a review, with its reason.
   elaborating half a million ASAP7 cell models. X propagation through the cell
   models is checked only by the Icarus reset check.
 - The enterprise build is timed whole only as linked unit netlists, so no
-  logic is optimized across unit boundaries, and that run predates the soft
-  decoder's 10-bit APP. `make synth` was not run end to end.
-- Recovery's decision has +436.8 ps before placement. Its worst paths start
+  logic is optimized across unit boundaries. The linked run
+  (`make syn-ent-link`) uses a top synthesized before the tracker's key select
+  and the stripe change, and `make synth` was not run end to end. Every
+  synthesis figure is before placement, where no net to many macro pins is
+  buffered.
+- Recovery's decision has +419.3 ps before placement. Its worst paths start
   at the recovery settings and job ports, which carry a 30% input budget.
 - The threshold tracker chooses its port grant a cycle ahead to keep its
   ready outputs registered, so a port that starts to offer while the other
