@@ -133,9 +133,14 @@ run_one() {
   local name=$1 seed=$2
   local log=$build_dir/$name.log
   local t0=$SECONDS
-  timeout 900 "$build_dir/obj/tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +cases="$root/dv/tests/cases" \
-    +verilator+coverage+file+"$build_dir/cov/$name.dat" >"$log" 2>&1
+  # Limit each test to 900 s of CPU time, so that a loaded machine cannot fail
+  # it, and to an hour of wall clock in case it hangs without running
+  (
+    ulimit -t 900
+    exec timeout 3600 "$build_dir/obj/tb_top" +test="$name" +seed="$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 +cases="$root/dv/tests/cases" \
+      +verilator+coverage+file+"$build_dir/cov/$name.dat"
+  ) >"$log" 2>&1
   local rc=$?
   local verdict=FAIL
   if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
