@@ -1269,20 +1269,31 @@ of the index is held in the read's slot b. The assembler sits in the staging
 input and takes every beat of a live read in arrival order. A beat of plane 0
 (and every beat of a hard read) writes its row directly, with the strobe bit
 as the index. A beat of a later plane reads every bit-plane of its row, adds
-the strobe bit and writes the result back three cycles after its reads, so a
-beat reads up to three banks and writes them back later. Within one long plane
-a beat's reads and the write-back of the beat three ahead of it never share a
-bank, so a long plane of one read sustains one beat a cycle.
+the strobe bit and writes the result back three or four cycles after its reads,
+so a beat reads up to three banks and writes them back later. Within one long
+plane a beat's reads and the write-back of the beat three or four ahead of it
+never share a bank, so a long plane of one read sustains one beat a cycle.
 
 Reads of different contexts interleave beat by beat and a plane may be only one
 to three beats long, so a beat's reads can meet a pending write-back. Beats
 wait in a queue of eight, and the assembler compares the beat at its head with
-the write-backs in flight. When a read needs a bank that the write-back of the
-same cycle uses, the beat waits that cycle. When a read is of the same slot and
-row as a pending write-back, the beat waits until the write-back has landed, so
-no strobe count is lost. Beats behind a waiting beat wait too, and
-``fd_tready_o`` falls while the queue holds more than four beats. The input
-also waits while the read-end queue lacks room for the beats in flight.
+the write-backs in flight. A write-back normally lands three cycles after the
+beat's reads. When the beat at the head needs a bank of that write-back, the
+reads go first and the write-back is held for one cycle in a buffer of one
+beat. A held write-back always lands in the next cycle, beside the next
+write-back when their banks differ, and otherwise that write-back is held in
+turn. The banks take two write-backs a cycle for this. The beat at the head
+waits a cycle when its reads need a bank of the held write-back. When a read is
+of the same slot and row as a pending write-back, held ones included, the beat
+waits until the write-back has landed, so no strobe count is lost. Beats behind
+a waiting beat wait too, and ``fd_tready_o`` falls while the queue holds more
+than four beats. The input also waits while the read-end queue lacks room for
+the beats in flight.
+
+A beat leaves the assembler for the zero count and the read end three cycles
+after its reads, whether or not its write-back is held. The read-end event
+follows several cycles later, so a decoder never reads a slot before the last
+write-back of its read has landed.
 
 The strobe count S is stored with the read at its slot request and used for the
 assembly and, through the dispatch, for the LLR lookup, so later register

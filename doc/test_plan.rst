@@ -385,11 +385,23 @@ last column names some of them.
      - Soft decoder unit ``reload``, ``random``
    * - ``ks_softbit.conflict_stall_c``
      - Soft-bit assembler
-     - A beat stalls on a bank conflict
+     - A beat stalls on a bank of the held write-back
      - Staging unit ``random``, ``pressure``
    * - ``ks_softbit.row_stall_c``
      - Soft-bit assembler
      - A beat stalls on a row with a write pending
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.defer_read_c``
+     - Soft-bit assembler
+     - A write-back gives way to the head's reads and is held
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.defer_write_c``
+     - Soft-bit assembler
+     - A write-back shares a bank with the held one and is held in turn
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.two_writes_c``
+     - Soft-bit assembler
+     - The held write-back and the next one land in the same cycle
      - Staging unit ``conflict``, ``soft``
    * - ``ks_crc32.short_last_c``
      - CRC

@@ -54,6 +54,7 @@ module ks_staging
   localparam int unsigned NumClasses = 3;
   localparam int unsigned NumBanks = 8;
   localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks));
+  localparam int unsigned WriteDataW = $clog2(2 * MaxReadSlots);
 
   // Context state
   ctx_t beat_ctx;
@@ -91,8 +92,8 @@ module ks_staging
   logic [NumBanks-1:0] fl_req;
   logic [NumBanks-1:0] fl_we;
   logic [NumBanks-1:0][BankAddrW-1:0] fl_addr;
-  logic [NumBanks-1:0][1:0] fl_plane;
-  beat_t [MaxReadSlots-1:0] fl_wdata;
+  logic [NumBanks-1:0][WriteDataW-1:0] fl_plane;
+  beat_t [2*MaxReadSlots-1:0] fl_wdata;
   beat_t [NumBanks-1:0] fl_rdata;
 
   // Events

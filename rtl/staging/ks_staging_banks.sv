@@ -8,20 +8,21 @@ module ks_staging_banks
     parameter int unsigned NUM_SLOTS = 272,
     parameter int unsigned NUM_READERS = 4,
     localparam int unsigned NumBanks = 8,
-    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks))
+    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks)),
+    localparam int unsigned WriteDataW = $clog2(2 * MaxReadSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Flash accesses of the soft-bit assembler, one per bank, on banks it
     // has claimed for the cycle
-    input  logic  [    NumBanks-1:0]                fl_busy_i,
-    input  logic  [    NumBanks-1:0]                fl_req_i,
-    input  logic  [    NumBanks-1:0]                fl_we_i,
-    input  logic  [    NumBanks-1:0][BankAddrW-1:0] fl_addr_i,
-    input  logic  [    NumBanks-1:0][          1:0] fl_plane_i,
-    input  beat_t [MaxReadSlots-1:0]                fl_wdata_i,
-    output beat_t [    NumBanks-1:0]                fl_rdata_o,
+    input  logic  [      NumBanks-1:0]                 fl_busy_i,
+    input  logic  [      NumBanks-1:0]                 fl_req_i,
+    input  logic  [      NumBanks-1:0]                 fl_we_i,
+    input  logic  [      NumBanks-1:0][ BankAddrW-1:0] fl_addr_i,
+    input  logic  [      NumBanks-1:0][WriteDataW-1:0] fl_plane_i,
+    input  beat_t [2*MaxReadSlots-1:0]                 fl_wdata_i,
+    output beat_t [      NumBanks-1:0]                 fl_rdata_o,
 
     // Decoder read ports
     input  logic      [NUM_READERS-1:0] rd_req_valid_i,
@@ -68,8 +69,8 @@ module ks_staging_banks
   logic [NumBanks-1:0] ram_req_q;
   logic [NumBanks-1:0] ram_we_q;
   bank_addr_t ram_addr_q[NumBanks];
-  logic [1:0] ram_plane_q[NumBanks];
-  beat_t [MaxReadSlots-1:0] ram_wdata_q;
+  logic [WriteDataW-1:0] ram_plane_q[NumBanks];
+  beat_t [2*MaxReadSlots-1:0] ram_wdata_q;
   beat_t ram_wdata[NumBanks];
   beat_t [NumBanks-1:0] ram_rdata;
 
@@ -153,12 +154,15 @@ module ks_staging_banks
     end
   end
 
-  // Pick each bank's bit-plane of the write-back
+  // Pick each bank's bit-plane of one of the two write-backs
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       unique case (ram_plane_q[b])
-        2'd1: ram_wdata[b] = ram_wdata_q[1];
-        2'd2: ram_wdata[b] = ram_wdata_q[2];
+        3'd1: ram_wdata[b] = ram_wdata_q[1];
+        3'd2: ram_wdata[b] = ram_wdata_q[2];
+        3'd3: ram_wdata[b] = ram_wdata_q[3];
+        3'd4: ram_wdata[b] = ram_wdata_q[4];
+        3'd5: ram_wdata[b] = ram_wdata_q[5];
         default: ram_wdata[b] = ram_wdata_q[0];
       endcase
     end
@@ -267,7 +271,8 @@ module ks_staging_banks
     `KS_ASSERT(bank_one_access_a, $onehot0({fl_req_i[b], bank_gnt[b]}))
     `KS_ASSERT(fl_claimed_a, fl_req_i[b] |-> fl_busy_i[b])
     `KS_ASSERT(fl_addr_range_a, fl_req_i[b] |-> 32'(fl_addr_i[b]) < BankDepth)
-    `KS_ASSERT(fl_write_plane_a, fl_req_i[b] && fl_we_i[b] |-> 32'(fl_plane_i[b]) < MaxReadSlots)
+    `KS_ASSERT(fl_write_plane_a,
+               fl_req_i[b] && fl_we_i[b] |-> 32'(fl_plane_i[b]) < 2 * MaxReadSlots)
   end
 
 endmodule

@@ -5,10 +5,11 @@
 module ks_staging_input
   import ks_pkg::*;
 #(
-    parameter  int unsigned NUM_SLOTS = 272,
-    parameter  int unsigned NUM_CTX   = 264,
-    localparam int unsigned NumBanks  = 8,
-    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks))
+    parameter int unsigned NUM_SLOTS = 272,
+    parameter int unsigned NUM_CTX = 264,
+    localparam int unsigned NumBanks = 8,
+    localparam int unsigned BankAddrW = $clog2(NUM_SLOTS * (MaxCols / NumBanks)),
+    localparam int unsigned WriteDataW = $clog2(2 * MaxReadSlots)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,13 +40,13 @@ module ks_staging_input
     output logic ctx_end_o,
 
     // Bank accesses of the soft-bit assembler
-    output logic  [    NumBanks-1:0]                bank_busy_o,
-    output logic  [    NumBanks-1:0]                bank_req_o,
-    output logic  [    NumBanks-1:0]                bank_we_o,
-    output logic  [    NumBanks-1:0][BankAddrW-1:0] bank_addr_o,
-    output logic  [    NumBanks-1:0][          1:0] bank_plane_o,
-    output beat_t [MaxReadSlots-1:0]                bank_wdata_o,
-    input  beat_t [    NumBanks-1:0]                bank_rdata_i,
+    output logic  [      NumBanks-1:0]                 bank_busy_o,
+    output logic  [      NumBanks-1:0]                 bank_req_o,
+    output logic  [      NumBanks-1:0]                 bank_we_o,
+    output logic  [      NumBanks-1:0][ BankAddrW-1:0] bank_addr_o,
+    output logic  [      NumBanks-1:0][WriteDataW-1:0] bank_plane_o,
+    output beat_t [2*MaxReadSlots-1:0]                 bank_wdata_o,
+    input  beat_t [      NumBanks-1:0]                 bank_rdata_i,
 
     // Read ends
     output logic       done_valid_o,
