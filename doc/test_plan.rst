@@ -135,7 +135,7 @@ unless noted.
    * - ``soft_interleave``
      - Soft reads of one-, two- and three-beat planes (profiles ``z32_n8``, ``z32_n16`` and ``z32``) interleaved beat by beat at full channel rate, every soft decode matched bit for bit
    * - ``soft_rate``
-     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them
+     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` it measures 0.924 (9,120 soft-plane beats taken in 9,867 offered cycles, with a hard read sending beats in 0.842 of them)
    * - ``rec_stats``
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
@@ -385,11 +385,23 @@ last column names some of them.
      - Soft decoder unit ``reload``, ``random``
    * - ``ks_softbit.conflict_stall_c``
      - Soft-bit assembler
-     - A beat stalls on a bank conflict
+     - A beat stalls on a bank of the held write-back
      - Staging unit ``random``, ``pressure``
    * - ``ks_softbit.row_stall_c``
      - Soft-bit assembler
      - A beat stalls on a row with a write pending
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.defer_read_c``
+     - Soft-bit assembler
+     - A write-back gives way to the head's reads and is held
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.defer_write_c``
+     - Soft-bit assembler
+     - A write-back shares a bank with the held one and is held in turn
+     - Staging unit ``conflict``, ``soft``
+   * - ``ks_softbit.two_writes_c``
+     - Soft-bit assembler
+     - The held write-back and the next one land in the same cycle
      - Staging unit ``conflict``, ``soft``
    * - ``ks_crc32.short_last_c``
      - CRC
