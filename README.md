@@ -104,6 +104,7 @@ release. Targets are the requirements' figures.
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on both builds | `make test` (top-level `recovery_bound`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`) |
+| Soft-plane input rate with hard reads interleaved (hard beats beside 0.842 of the offered soft-plane beats) | at least 0.9 (the test's own limit) | 0.924 | `make test` (top-level `soft_rate`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 98.97% of branches; client 99.50%, 98.84%; 40 named cover points hit | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
@@ -191,17 +192,16 @@ found by a probe or a review, with its reason.
   holds the grant waits one cycle, as the specification states.
 - The tracker's `one_ready_a` assertion follows from the way its two ready
   flops are loaded, so only a change to those lines can fire it.
-- The top-level `soft_rate` test fails and is listed in
-  `dv/top/known_failing.txt`: the soft-plane input rate is 0.876 of offered
-  cycles against its limit of 0.9. It was 0.953 before the changes of this
-  release (the soft decoder's 10-bit APP, the recovery decision, the tracker's
-  registered ready outputs and the testbench reset), and the change that moved
-  it has not been isolated. Taking the tracker change back alone did not
-  restore it. The rate depends on how soft and hard beats interleave, and a
-  pattern that puts every soft beat on the bank of a hard beat's write-back
-  could roughly halve it. A soft read can also wait behind steady first-read
-  traffic when its class reserve is below three slots (the reset reserve is
-  eight).
+- The top-level `soft_rate` test measured 0.876 at every commit of the
+  previous release because its hard jobs had all ended before the first soft
+  read, so it measured soft reads overlapping each other. With hard jobs now
+  kept in flight beside each soft read, the soft-bit assembler of that release
+  reached 0.820. It now holds a write-back that meets the head's reads for one
+  cycle instead of stalling the head, and the test passes at 0.924. A soft
+  read can still wait behind steady first-read traffic when its class reserve
+  is below three slots (the reset reserve is eight).
+- The staging synthesis row, the linked enterprise run and the gate-level
+  check predate the soft-bit assembler's held write-back.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N: the figures hold at N = 11, while
