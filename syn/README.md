@@ -103,7 +103,7 @@ its 10-bit APP fails.
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | 310,038 | 195 | +309.0 | 52,478 |
-| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
+| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_recovery` | `make syn-recovery` | 105,197 | 65 `fakeregfile_128x64` | +436.8 | 22,373 |
 | `ks_regs` | `make syn-regs` | 28,812 | 0 | +1,202.5 | 4,684 |
 | `ks_intake` | `make syn-intake` | 23,533 | 6 | +1,130.5 | 4,970 |
