@@ -125,7 +125,7 @@ parasitics:
 |---|---|---|---|---|
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
 | Soft decoder | 327,758 | 215 | +6.6 ps | `make syn-soft-dec` |
-| Staging with the soft-bit assembler | 241,831 | 183 | +992.1 ps | `make syn-staging` |
+| Staging with the soft-bit assembler | 252,184 | 183 | +954.0 ps | `make syn-staging` |
 | Recovery | 105,416 | 65 | +419.3 ps | `make syn-recovery` |
 | Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
 | Stripe | 20,465 | 8 | +1,043.6 ps | `make syn-stripe` |
@@ -200,8 +200,13 @@ found by a probe or a review, with its reason.
   cycle instead of stalling the head, and the test passes at 0.924. A soft
   read can still wait behind steady first-read traffic when its class reserve
   is below three slots (the reset reserve is eight).
-- The staging synthesis row, the linked enterprise run and the gate-level
-  check predate the soft-bit assembler's held write-back.
+- The linked enterprise run and the gate-level check predate the soft-bit
+  assembler's held write-back. A beat can now leave the assembler before its
+  held write-back lands; the read-end event follows at least two cycles after
+  the write, which was worked out from the pipeline and is not asserted.
+- The soft-bit assembler still waits on a bank of the held write-back, so a
+  traffic pattern that keeps a beat's reads on those banks would lower the
+  soft-plane rate. No test probes such a pattern.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N: the figures hold at N = 11, while
