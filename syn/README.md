@@ -100,14 +100,14 @@ RTL meets 2,353 ps. The third column names the commit that a row was taken
 on. A row marked "not rerun" is from an earlier run on older RTL and was not
 repeated in the latest round.
 
-<<<<<<< HEAD
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
-| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
+| `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | ee21157 | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
+| `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | 2234734 | 28,812 | 0 | +1,202.5 | 4,684 |
 | `ks_intake` | `make syn-intake` | d137a4c | 23,533 | 6 | +1,130.5 | 4,970 |
@@ -121,25 +121,6 @@ repeated in the latest round.
 | `ks_ldpc_ent` linked whole, soft decoder with its registered write address | `make syn-ent-link` | e256425, other netlists from d137a4c | 1,772,583 | 668 | +6.6 | 239,307 |
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
-=======
-| Unit | Make target | Cells | Macros | Worst slack (ps) | Endpoints |
-|---|---|---|---|---|---|
-| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP | `make syn-soft-dec` | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
-| `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | 310,038 | 195 | +309.0 | 52,478 |
-| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
-| `ks_recovery` | `make syn-recovery` | 105,197 | 65 `fakeregfile_128x64` | +436.8 | 22,373 |
-| `ks_regs` | `make syn-regs` | 28,812 | 0 | +1,202.5 | 4,684 |
-| `ks_intake` | `make syn-intake` | 23,533 | 6 | +1,130.5 | 4,970 |
-| `ks_postdec` | `make syn-postdec` | 23,152 | 0 | +748.9 | 4,014 |
-| `ks_stripe` | `make syn-stripe` | 20,498 | 8 | +1,043.7 | 3,809 |
-| `ks_profile` | `make syn-profile` | 15,607 | 27 | +735.2 | 3,980 |
-| `ks_tracker` | `make syn-tracker` | 7,563 | 32 `fakeregfile_128x64` | +368.1 | 2,929 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | 683,840 | 272 | +371.6 | 115,158 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 113,934 | 73 | +530.6 | 20,886 |
-| `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | 1,444,746 | 453 | +530.6 | 183,911 |
-| `ks_ldpc_ent` linked whole | `make syn-ent-link` | 1,754,784 | 648 | +309.0 | 236,016 |
->>>>>>> softbit
 
 Every row marked with a commit was run in one round on a heavily loaded
 machine, at most two units at a time. The hard decoder, staging, intake,
