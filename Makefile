@@ -16,7 +16,7 @@ export TMPDIR ?= /tmp
 export FLOW_HOME ?= /opt/orfs/flow
 
 .PHONY: all lint lint-format format elab test coverage formal mutants soft-speed accuracy synth \
-	syn-soft-dec syn-hard-dec syn-hard-dec-blocks syn-ent syn-ent-link gate pnr pnr-report clean
+	syn-soft-dec syn-hard-dec syn-hard-dec-blocks syn-ent syn-ent-link gate pnr pnr-report pnr-count clean
 
 all: lint elab test
 
@@ -110,6 +110,10 @@ pnr:
 
 pnr-report:
 	python3 syn/pnr/report.py $(BUILD_DIR)/pnr $(PNR_UNITS)
+
+# Cell count of each unit after the flow's synthesis step, without layout
+pnr-count:
+	syn/pnr/count.sh $(BUILD_DIR)/pnr-count $(PNR_UNITS)
 
 clean:
 	rm -rf $(BUILD_DIR)

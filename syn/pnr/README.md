@@ -19,6 +19,7 @@ folder, and Python 3.
 | `make pnr` | Every unit of `units.txt` in table order, one at a time, then the result table |
 | `make pnr PNR_UNITS="tracker profile"` | The named units only |
 | `make pnr-report` | The result table of the runs already in the build folder |
+| `make pnr-count PNR_UNITS="hard_dec_32"` | The flow's synthesis step alone, and the cell and macro count of each unit |
 
 Each unit runs in `build/pnr/<unit>` with its own `flow.log`, `results.log`
 and the flow's `logs`, `reports` and `results` folders. The flow uses three
@@ -65,22 +66,55 @@ missing section or a line that it cannot parse.
 
 ## Units
 
-| Unit | Top | Parameters | Reason |
-|---|---|---|---|
-| `tracker` | `ks_tracker` | enterprise | |
-| `profile` | `ks_profile` | enterprise | |
-| `stripe` | `ks_stripe` | enterprise | |
-| `postdec` | `ks_postdec` | enterprise | |
-| `intake` | `ks_intake` | enterprise | |
-| `regs` | `ks_regs` | enterprise | |
-| `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 328,000 cells at 256 lanes. The top has no Z parameter of its own. |
-| `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 104,000 cells at full size |
-| `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 242,000 cells at full size |
-| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 301,000 cells at full size |
+The cell counts in this table come from the flow's synthesis step
+(`make pnr-count`, which stops there, or the first step of `make pnr`), with
+macros counted as cells. Layout adds buffers and
+tie cells to this count, so a unit needs to synthesize well under 40,000
+cells to route in a session.
+
+| Unit | Top | Parameters | Cells before layout | Reason |
+|---|---|---|---|---|
+| `tracker` | `ks_tracker` | enterprise | | |
+| `profile` | `ks_profile` | enterprise | | |
+| `stripe` | `ks_stripe` | enterprise | | |
+| `postdec` | `ks_postdec` | enterprise | | |
+| `intake` | `ks_intake` | enterprise | | |
+| `regs` | `ks_regs` | enterprise | | |
+| `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | 328,000 cells at 256 lanes |
+| `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | 105,000 cells at full size |
+| `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | 242,000 cells at full size |
+| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 128,383 | 329,000 cells at full size |
 
 The shifters, banks and pipelines keep their stage counts at these sizes,
 because the pipeline registers are set by their own parameters and not by the
 lane or context counts.
+
+None of the four reduced rows comes under 40,000 cells, and no setting of
+their top-level parameters brings them there, because most of their logic
+does not scale with the lane, slot or context counts. These rows have not
+been laid out. The sub-block figures below are local cell counts from the
+same synthesis step with the hierarchy kept (`SYNTH_HIERARCHICAL=1`), which
+comes out a few percent above the flat count.
+
+- The hard decoder already runs at its smallest width, because a frame has
+  at least 32 lanes. Its largest Z does not hold the count up, since Z only
+  sets a 9-bit field and the parameter check. What stays is sized by the
+  256-bit staging beat and by control: the loader's row buffer (six beats,
+  6,869 cells), the unloader's output buffer (four payload beats, 5,142
+  cells) and about 14,300 cells of decoder, loader and core control (split
+  by `syn/flow/blocks.py`).
+- In the recovery unit the queues and tables that are macros at 264 contexts
+  fall under the 4,096-bit macro limit at 20 contexts and become flop arrays.
+  The finish queue alone is 14,930 cells. The control blocks hold about
+  38,000 cells of their own.
+- In staging the soft-bit converter, its queue of beat-wide items and the
+  bank read ports hold 52,370 cells, none of which depends on the slot count.
+- In the soft decoder the load, read and write units hold 81,617 cells of
+  their own at 32 lanes.
+
+To lay these units out, you need either a larger memory and time budget or
+a layout of their sub-blocks, each with its own ports timed by
+`constraint.sdc`.
 
 ## Results
 
