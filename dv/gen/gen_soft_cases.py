@@ -59,8 +59,10 @@ class Layers:
             self.rows.append(bits)
 
 
-def soft_decode(profile, layers, index, strobes, llr, limit, factor):
-    """Integer layered min-sum per the exact rule.
+def soft_decode(profile, layers, index, strobes, llr, limit, factor,
+                min_max=MIN_MAX):
+    """Integer layered min-sum per the exact rule, or with another clip of
+    the magnitudes when min_max is given.
 
     Returns (converged, iterations, corrected, weight, decisions)."""
     llr = np.array(llr, np.int64)
@@ -85,14 +87,14 @@ def soft_decode(profile, layers, index, strobes, llr, limit, factor):
             if np.bitwise_xor.reduce(seen < 0, axis=0).any():
                 clean = False
             q = np.clip(seen - old, -APP_MAX, APP_MAX)
-            size = np.minimum(np.abs(q), MIN_MAX)
+            size = np.minimum(np.abs(q), min_max)
             first = np.argmin(size, axis=0)
             lane = np.arange(size.shape[1])
             m1 = size[first, lane]
             rest = size.copy()
             rest[first, lane] = 1 << 20
             m2 = rest.min(axis=0) if size.shape[0] > 1 else np.full_like(
-                m1, MIN_MAX)
+                m1, min_max)
             negative = q < 0
             product = np.bitwise_xor.reduce(negative, axis=0)
             magnitude = np.broadcast_to(norm(m1, factor), q.shape).copy()
@@ -153,6 +155,49 @@ def dense_profile(name, mb, nb, z, seed, reverse):
         for row in range(mb):
             order = range(nb - 1, -1, -1) if reverse and row % 2 else range(nb)
             entries += [(row, c, int(shifts[row, c])) for c in order]
+        profile = lm.Profile(name, mb, nb, z, entries)
+        try:
+            return profile, gc.Encoder(profile)
+        except ValueError:
+            continue
+    sys.exit(f"{name}: no encodable matrix found")
+
+
+def wide_profile(name, nb, z, seed):
+    """One block row over every column, parity in the last column. With
+    two or more sub-layers a row never waits on the one before, so phase
+    one can run a whole FIFO ahead of phase two."""
+    rng = np.random.default_rng(seed)
+    shifts = rng.integers(0, z, nb - 1)
+    entries = [(0, c, int(shifts[c])) for c in range(nb - 1)]
+    profile = lm.Profile(name, 1, nb, z, entries + [(0, nb - 1, 0)])
+    return profile, gc.Encoder(profile)
+
+
+def light_profile(name, mb, z, seed):
+    """Rows of two and three circulants, and no column shared by two rows
+    in a row, so that short sub-layers follow each other without a stall."""
+    rng = np.random.default_rng(seed)
+    entries = []
+    for row in range(mb):
+        cols = [row] + ([(row + mb // 2) % mb] if row % 2 else [])
+        entries += [(row, c, int(rng.integers(0, z))) for c in cols]
+        entries.append((row, mb + row, 0))
+    profile = lm.Profile(name, mb, 2 * mb, z, entries)
+    return profile, gc.Encoder(profile)
+
+
+def halves_profile(name, mb, nb, z, seed):
+    """Even block rows hold every column of one half and odd rows every
+    column of the other, so neighbouring rows share no column and a column
+    comes back only two rows later."""
+    kb = nb - mb
+    halves = [list(range(kb // 2)) + list(range(kb, nb, 2)),
+              list(range(kb // 2, kb)) + list(range(kb + 1, nb, 2))]
+    for attempt in range(32):
+        rng = np.random.default_rng(seed + 1000 * attempt)
+        entries = [(row, c, int(rng.integers(0, z)))
+                   for row in range(mb) for c in halves[row % 2]]
         profile = lm.Profile(name, mb, nb, z, entries)
         try:
             return profile, gc.Encoder(profile)
@@ -255,6 +300,32 @@ def wrong_frames(profile, layers, encoder, words, rng, count):
     return out
 
 
+def clip_frames(profile, layers, words, rng, count):
+    """Soft reads whose result changes when |Q| is clipped at 127 instead of 63.
+
+    The clip changes a message only below N = 8, and even there it seldom
+    changes a result, so the frames are searched for."""
+    out = []
+    for trial in range(20000):
+        if len(out) == count:
+            break
+        factor = [7, 6, 5][trial % 3]
+        sigma = [0.42, 0.46, 0.5][(trial // 3) % 3]
+        cw_index = trial % len(words)
+        index = soft_read(words[cw_index], 7, sigma, rng)
+        wide = soft_decode(profile, layers, index, 7, LLR7, DEFAULT_LIMIT,
+                           factor, 127)
+        line, planes, (conv, x) = record(profile, layers, cw_index, index, 7,
+                                         LLR7, DEFAULT_LIMIT, factor)
+        exact = soft_decode(profile, layers, index, 7, LLR7, DEFAULT_LIMIT,
+                            factor)
+        if exact[:4] != wide[:4]:
+            out.append((line, planes))
+    if len(out) < count:
+        sys.exit(f"{profile.name}: only {len(out)} clip frames")
+    return out
+
+
 def main():
     here = pathlib.Path(__file__).resolve().parent
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -317,6 +388,55 @@ def main():
                               np.random.default_rng(31), 4)
         write_frames(out / f"soft_{name}_wrong.sfr", profile, frames)
         print(f"{name}: {len(frames)} wrong-codeword frames", flush=True)
+
+    # Frames whose result depends on the clip of |Q| at 63
+    profile, _, words = profiles["z32"]
+    frames = clip_frames(profile, Layers(profile), words,
+                         np.random.default_rng(41), 6)
+    write_frames(out / "soft_z32_clip.sfr", profile, frames)
+    print(f"z32: {len(frames)} clip frames", flush=True)
+
+    # Profiles of the phase-one stall tests, with codewords only
+    rng_stall = np.random.default_rng(73)
+    stall = [
+        ("soft_wide_z144", lambda: wide_profile("soft_wide_z144", 152, 144,
+                                                761)),
+        ("soft_wide_z64", lambda: wide_profile("soft_wide_z64", 152, 64,
+                                               771)),
+        ("soft_light_z128", lambda: light_profile("soft_light_z128", 12, 128,
+                                                  781)),
+        ("soft_halves_z32", lambda: halves_profile("soft_halves_z32", 12, 152,
+                                                   32, 791)),
+    ]
+    for name, builder in stall:
+        profile, encoder = builder()
+        profile.write(out / f"{name}.prof", HEADER)
+        words = gc.random_frames(profile, encoder, 8, rng_stall)
+        lm.write_planes(out / f"{name}.cw", HEADER, profile, words)
+        print(f"{name}: {len(profile.entries)} circulants, 8 codewords",
+              flush=True)
+        profiles[name] = (profile, encoder, words)
+
+    # Reads of the halves profile that the exact rule decodes only after
+    # many iterations, so that phase one is far ahead when they turn clean
+    profile, _, words = profiles["soft_halves_z32"]
+    layers = Layers(profile)
+    rng = np.random.default_rng(83)
+    frames = []
+    tries = 0
+    while len(frames) < 6:
+        tries += 1
+        cw_index = tries % len(words)
+        index = soft_read(words[cw_index], 7, 0.44, rng)
+        conv, iterations, _, _, _ = soft_decode(profile, layers, index, 7,
+                                                LLR7, 60, DEFAULT_NORM)
+        if conv and iterations >= 20:
+            line, planes, _ = record(profile, layers, cw_index, index, 7,
+                                     LLR7, 60, DEFAULT_NORM)
+            frames.append((line, planes))
+    write_frames(out / "soft_halves_z32.slow.sfr", profile, frames)
+    print(f"soft_halves_z32: {len(frames)} slow frames of {tries} reads",
+          flush=True)
 
 
 if __name__ == "__main__":
