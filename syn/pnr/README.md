@@ -137,8 +137,40 @@ detailed routing (5,304 violations after the first iteration, none after
 the last), on three threads of a machine whose load stayed near 25 for most
 of the run. The router peaked at 10.1 GB.
 
-The profile unit was started after the tracker, with the stripe unit to
-follow, and had not finished at the last reading. The postdec, intake and
-regs units and the reduced decoder, staging and recovery rows have not been
-run. The reduced rows have only been elaborated with slang at their table
-parameters.
+The profile, postdec and intake units were laid out from commit `d137a4c`,
+whose RTL for these three units is still current. None of them reached the
+result script. Their figures below come from the flow's global route report
+(`reports/asap7/<unit>/base/5_global_route.rpt`), which times the block with
+global route parasitics after the last repair, so they are estimates and
+not a pass. `make pnr-report` lists these units as errors, because their
+`ks_results.rpt` is missing.
+
+| Unit | Cells before layout | Macros | Step reached | Worst setup slack | Worst hold slack | Router DRC |
+|---|---|---|---|---|---|---|
+| `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
+| `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
+| `intake` | 23,533 | 6 | INTAKE_STEP | +777.65 (WC) | +1.15 (BC) | INTAKE_DRC |
+
+The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
+macros give a die of 455 um on a side, and the clock reaches the register
+cluster about 0.79 ns after the clock port. An input with the 5 percent
+minimum delay (118 ps) then needs about 0.7 ns of added delay to meet hold,
+and the hold buffers push inputs with the 30 percent maximum delay past
+setup. The worst hold path runs from `reg_req_i[35]` into the window state
+`win_q`, and the worst setup path from `map_req_valid_i[2]` through the hold
+buffers into the fetch unit's `arrive_beat`. This is not a fault of the
+RTL, so no RTL change was made. A denser floorplan should shorten the clock
+path. I/O delays that count the clock insertion delay would remove the
+conflict, but that is a change of `constraint.sdc` and has not been made.
+
+The profile run took 80 minutes from RTL to global route. Its router then
+reached 10 percent of the first detailed routing iteration in 42 minutes at
+about 9 GB, so it was stopped. The postdec run reached global route in 34
+minutes with no setup or hold violation left after repair. It was stopped
+as its detailed routing started, because it could not finish in the session
+and its cores went to the intake router. The machine load stayed
+between 14 and 18 throughout.
+
+The stripe and regs units were not run, because no lane was free for the
+hours they need before the session ended. The reduced rows were counted
+with `make pnr-count` only.
