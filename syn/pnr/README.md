@@ -149,7 +149,7 @@ not a pass. `make pnr-report` lists these units as errors, because their
 |---|---|---|---|---|---|---|
 | `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
 | `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
-| `intake` | 23,533 | 6 | INTAKE_STEP | +777.65 (WC) | +1.15 (BC) | INTAKE_DRC |
+| `intake` | 23,533 | 6 | detailed route, second iteration | +777.65 (WC) | +1.15 (BC) | 5,863 after the first iteration |
 
 The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
 macros give a die of 455 um on a side, and the clock reaches the register
