@@ -92,9 +92,10 @@ lane or context counts.
 None of the four reduced rows comes under 40,000 cells, and no setting of
 their top-level parameters brings them there, because most of their logic
 does not scale with the lane, slot or context counts. These rows have not
-been laid out. The sub-block figures below are local cell counts from the
-same synthesis step with the hierarchy kept (`SYNTH_HIERARCHICAL=1`), which
-comes out a few percent above the flat count.
+been laid out. The sub-block figures below are cell counts of single modules,
+without their submodules, from `SYNTH_HIERARCHICAL=1 make pnr-count`, which
+keeps the hierarchy, writes each module's count to `modules.txt` in the
+unit's folder and comes out a few percent above the flat count.
 
 - The hard decoder already runs at its smallest width, because a frame has
   at least 32 lanes. Its largest Z does not hold the count up, since Z only
