@@ -40,7 +40,7 @@ for unit in "${units[@]}"; do
   # of every module instance goes to modules.txt.
   stat=$dir/reports/asap7/$unit/base/synth_stat.txt
   if grep -q "^=== design hierarchy ===" "$stat" 2> /dev/null; then
-    awk '/^=== design hierarchy ===/ { found = 1; next } found && $1 ~ /^[0-9]+$/ && NF == 3 { print } found && /wires$/ { exit }' \
+    awk '/^=== design hierarchy ===/ { found = 1; next } found && / wires$/ { exit } found && $1 ~ /^[0-9]+$/ && NF == 3 { print }' \
       "$stat" > "$dir/modules.txt"
     cells=$(awk -v top="$top" '$3 == top { print $1; exit }' "$dir/modules.txt")
     macros=$(awk '/^=== design hierarchy ===/ { found = 1 } found && $NF ~ /^fake/ { n += $1 } END { print n + 0 }' "$stat")

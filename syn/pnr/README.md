@@ -109,7 +109,8 @@ unit's folder and comes out a few percent above the flat count.
   The finish queue alone is 14,930 cells. The control blocks hold about
   38,000 cells of their own.
 - In staging the soft-bit converter, its queue of beat-wide items and the
-  bank read ports hold 52,370 cells, none of which depends on the slot count.
+  bank logic around the RAMs hold 52,370 cells, none of which depends on the
+  slot count.
 - In the soft decoder the load, read and write units hold 81,617 cells of
   their own at 32 lanes.
 
