@@ -68,18 +68,16 @@ missing section or a line that it cannot parse.
 
 The cell counts in this table come from the flow's synthesis step
 (`make pnr-count`, which stops there, or the first step of `make pnr`), with
-macros counted as cells. Layout adds buffers and
-tie cells to this count, so a unit needs to synthesize well under 40,000
-cells to route in a session.
+macros counted as cells. Layout adds buffers and tie cells to this count.
 
 | Unit | Top | Parameters | Cells before layout | Reason |
 |---|---|---|---|---|
-| `tracker` | `ks_tracker` | enterprise | | |
-| `profile` | `ks_profile` | enterprise | | |
-| `stripe` | `ks_stripe` | enterprise | | |
-| `postdec` | `ks_postdec` | enterprise | | |
-| `intake` | `ks_intake` | enterprise | | |
-| `regs` | `ks_regs` | enterprise | | |
+| `tracker` | `ks_tracker` | enterprise | not counted | |
+| `profile` | `ks_profile` | enterprise | 15,607 | |
+| `stripe` | `ks_stripe` | enterprise | not counted | |
+| `postdec` | `ks_postdec` | enterprise | 23,152 | |
+| `intake` | `ks_intake` | enterprise | 23,533 | |
+| `regs` | `ks_regs` | enterprise | not counted | |
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | 328,000 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | 105,000 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | 242,000 cells at full size |
@@ -97,8 +95,8 @@ without their submodules, from `SYNTH_HIERARCHICAL=1 make pnr-count`, which
 keeps the hierarchy, writes each module's count to `modules.txt` in the
 unit's folder and comes out a few percent above the flat count.
 
-- The hard decoder already runs at its smallest width, because a frame has
-  at least 32 lanes. Its largest Z does not hold the count up, since Z only
+- The hard decoder already runs at its smallest width, because it takes no
+  fewer lanes than the smallest Z of a frame (32). Its largest Z does not hold the count up, since Z only
   sets a 9-bit field and the parameter check. What stays is sized by the
   256-bit staging beat and by control: the loader's row buffer (six beats,
   6,869 cells), the unloader's output buffer (four payload beats, 5,142
@@ -160,7 +158,8 @@ minimum delay (118 ps) then needs about 0.7 ns of added delay to meet hold,
 and the hold buffers push inputs with the 30 percent maximum delay past
 setup. The worst hold path runs from `reg_req_i[35]` into the window state
 `win_q`, and the worst setup path from `map_req_valid_i[2]` through the hold
-buffers into the fetch unit's `arrive_beat`. This is not a fault of the
+buffers into the fetch unit's `arrive_beat`. One register-to-macro hold
+path into the column map RAM also fails by 15.34 ps at BC. This is not a fault of the
 RTL, so no RTL change was made. A denser floorplan should shorten the clock
 path. I/O delays that count the clock insertion delay would remove the
 conflict, but that is a change of `constraint.sdc` and has not been made.
@@ -173,6 +172,7 @@ as its detailed routing started, because it could not finish in the session
 and its cores went to the intake router. The machine load stayed
 between 14 and 18 throughout.
 
-The stripe and regs units were not run, because no lane was free for the
-hours they need before the session ended. The reduced rows were counted
+The stripe and regs units were not run. No lane was free for the hours
+they need before the session ended, and the stripe change reached main only
+after main was merged for this run. The reduced rows were counted
 with `make pnr-count` only.
