@@ -149,7 +149,7 @@ not a pass. `make pnr-report` lists these units as errors, because their
 |---|---|---|---|---|---|---|
 | `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
 | `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
-| `intake` | 23,533 | 6 | detailed route, second iteration | +777.65 (WC) | +1.15 (BC) | 5,863 after the first iteration |
+| `intake` | 23,533 | 6 | detailed route done, final steps running | +777.65 (WC) | +1.15 (BC) | 0 after the last iteration (5,863 after the first) |
 
 The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
 macros give a die of 455 um on a side, and the clock reaches the register
@@ -169,7 +169,10 @@ reached 10 percent of the first detailed routing iteration in 42 minutes at
 about 9 GB, so it was stopped. The postdec run reached global route in 34
 minutes with no setup or hold violation left after repair. It was stopped
 as its detailed routing started, because it could not finish in the session
-and its cores went to the intake router. The machine load stayed
+and its cores went to the intake router. The intake router reached no
+violations after about two hours of detailed routing, and the flow's final
+steps and the result script had not finished when the session ended. The
+machine load stayed
 between 14 and 18 throughout.
 
 The stripe and regs units were not run. No lane was free for the hours
