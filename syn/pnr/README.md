@@ -118,13 +118,14 @@ a layout of their sub-blocks, each with its own ports timed by
 
 ## Results
 
-The tracker passes. It was laid out with the table's settings, and its
-figures come from `make pnr-report PNR_UNITS=tracker` after parasitic
+The tracker and intake pass. They were laid out with the table's settings,
+and their figures come from `make pnr-report` (intake from commit `d137a4c`) after parasitic
 extraction of the routed block. Slack is in ps.
 
 | Unit | Cells | Macros | Area (um2) | Die (um2) | Routed nets | Router DRC | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `tracker` | 12,416 | 32 | 10,208.1 | 34,268.3 | 14,355 of 14,355 | 0 | +32.8 / 0.0 | +104.2 / 0.0 | +670.5 / 0.0 | +37.0 / 0.0 | pass |
+| `intake` | 26,207 | 6 | 5,262.9 | 13,289.7 | 26,536 of 26,536 | 0 | +810.6 / 0.0 | +60.8 / 0.0 | +1,127.4 / 0.0 | +3.6 / 0.0 | pass |
 
 Cells count every logic, buffer and tie cell, without fill and tap cells.
 The worst setup path of the tracker runs from `b_set_q` through the
@@ -137,9 +138,8 @@ detailed routing (5,304 violations after the first iteration, none after
 the last), on three threads of a machine whose load stayed near 25 for most
 of the run. The router peaked at 10.1 GB.
 
-The profile, postdec and intake units were laid out from commit `d137a4c`,
-whose RTL for these three units is still current. None of them reached the
-result script. Their figures below come from the flow's global route report
+The profile and postdec units were laid out from commit `d137a4c`, whose
+RTL for these units is still current. Neither reached the result script. Their figures below come from the flow's global route report
 (`reports/asap7/<unit>/base/5_global_route.rpt`), which times the block with
 global route parasitics after the last repair, so they are estimates and
 not a pass. `make pnr-report` lists these units as errors, because their
@@ -149,7 +149,6 @@ not a pass. `make pnr-report` lists these units as errors, because their
 |---|---|---|---|---|---|---|
 | `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
 | `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
-| `intake` | 23,533 | 6 | detailed route done, final steps running | +777.65 (WC) | +1.15 (BC) | 0 after the last iteration (5,863 after the first) |
 
 The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
 macros give a die of 455 um on a side, and the clock reaches the register
@@ -170,8 +169,8 @@ about 9 GB, so it was stopped. The postdec run reached global route in 34
 minutes with no setup or hold violation left after repair. It was stopped
 as its detailed routing started, because it could not finish in the session
 and its cores went to the intake router. The intake router reached no
-violations after about two hours of detailed routing, and the flow's final
-steps and the result script had not finished when the session ended. The
+violations after about two hours of detailed routing (5,863 after the first
+iteration), and the whole intake run took 3 hours 7 minutes. The
 machine load stayed
 between 14 and 18 throughout.
 
