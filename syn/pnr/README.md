@@ -19,6 +19,7 @@ folder, and Python 3.
 | `make pnr` | Every unit of `units.txt` in table order, one at a time, then the result table |
 | `make pnr PNR_UNITS="tracker profile"` | The named units only |
 | `make pnr-report` | The result table of the runs already in the build folder |
+| `make pnr-count PNR_UNITS="hard_dec_32"` | The flow's synthesis step alone, and the cell and macro count of each unit |
 
 Each unit runs in `build/pnr/<unit>` with its own `flow.log`, `results.log`
 and the flow's `logs`, `reports` and `results` folders. The flow uses three
@@ -65,32 +66,66 @@ missing section or a line that it cannot parse.
 
 ## Units
 
-| Unit | Top | Parameters | Reason |
-|---|---|---|---|
-| `tracker` | `ks_tracker` | enterprise | |
-| `profile` | `ks_profile` | enterprise | |
-| `stripe` | `ks_stripe` | enterprise | |
-| `postdec` | `ks_postdec` | enterprise | |
-| `intake` | `ks_intake` | enterprise | |
-| `regs` | `ks_regs` | enterprise | |
-| `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 328,000 cells at 256 lanes. The top has no Z parameter of its own. |
-| `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 104,000 cells at full size |
-| `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 242,000 cells at full size |
-| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 301,000 cells at full size |
+The cell counts in this table come from the flow's synthesis step
+(`make pnr-count`, which stops there, or the first step of `make pnr`), with
+macros counted as cells. Layout adds buffers and tie cells to this count.
+
+| Unit | Top | Parameters | Cells before layout | Reason |
+|---|---|---|---|---|
+| `tracker` | `ks_tracker` | enterprise | not counted | |
+| `profile` | `ks_profile` | enterprise | 15,607 | |
+| `stripe` | `ks_stripe` | enterprise | not counted | |
+| `postdec` | `ks_postdec` | enterprise | 23,152 | |
+| `intake` | `ks_intake` | enterprise | 23,533 | |
+| `regs` | `ks_regs` | enterprise | not counted | |
+| `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | 328,000 cells at 256 lanes |
+| `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | 105,000 cells at full size |
+| `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | 242,000 cells at full size |
+| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 128,383 | 329,000 cells at full size |
 
 The shifters, banks and pipelines keep their stage counts at these sizes,
 because the pipeline registers are set by their own parameters and not by the
 lane or context counts.
 
+None of the four reduced rows comes under 40,000 cells, and no setting of
+their top-level parameters brings them there, because most of their logic
+does not scale with the lane, slot or context counts. These rows have not
+been laid out. The sub-block figures below are cell counts of single modules,
+without their submodules, from `SYNTH_HIERARCHICAL=1 make pnr-count`, which
+keeps the hierarchy, writes each module's count to `modules.txt` in the
+unit's folder and comes out a few percent above the flat count.
+
+- The hard decoder already runs at its smallest width, because it takes no
+  fewer lanes than the smallest Z of a frame (32). Its largest Z does not hold the count up, since Z only
+  sets a 9-bit field and the parameter check. What stays is sized by the
+  256-bit staging beat and by control: the loader's row buffer (six beats,
+  6,869 cells), the unloader's output buffer (four payload beats, 5,142
+  cells) and about 14,300 cells of decoder, loader and core control (split
+  by `syn/flow/blocks.py`).
+- In the recovery unit the queues and tables that are macros at 264 contexts
+  fall under the 4,096-bit macro limit at 20 contexts and become flop arrays.
+  The finish queue alone is 14,930 cells. The control blocks hold about
+  38,000 cells of their own.
+- In staging the soft-bit converter, its queue of beat-wide items and the
+  bank logic around the RAMs hold 52,370 cells, none of which depends on the
+  slot count.
+- In the soft decoder the load, read and write units hold 81,617 cells of
+  their own at 32 lanes.
+
+To lay these units out, you need either a larger memory and time budget or
+a layout of their sub-blocks, each with its own ports timed by
+`constraint.sdc`.
+
 ## Results
 
-The tracker passes. It was laid out with the table's settings, and its
-figures come from `make pnr-report PNR_UNITS=tracker` after parasitic
+The tracker and intake pass. They were laid out with the table's settings,
+and their figures come from `make pnr-report` (intake from commit `d137a4c`) after parasitic
 extraction of the routed block. Slack is in ps.
 
 | Unit | Cells | Macros | Area (um2) | Die (um2) | Routed nets | Router DRC | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `tracker` | 12,416 | 32 | 10,208.1 | 34,268.3 | 14,355 of 14,355 | 0 | +32.8 / 0.0 | +104.2 / 0.0 | +670.5 / 0.0 | +37.0 / 0.0 | pass |
+| `intake` | 26,207 | 6 | 5,262.9 | 13,289.7 | 26,536 of 26,536 | 0 | +810.6 / 0.0 | +60.8 / 0.0 | +1,127.4 / 0.0 | +3.6 / 0.0 | pass |
 
 Cells count every logic, buffer and tie cell, without fill and tap cells.
 The worst setup path of the tracker runs from `b_set_q` through the
@@ -103,8 +138,43 @@ detailed routing (5,304 violations after the first iteration, none after
 the last), on three threads of a machine whose load stayed near 25 for most
 of the run. The router peaked at 10.1 GB.
 
-The profile unit was started after the tracker, with the stripe unit to
-follow, and had not finished at the last reading. The postdec, intake and
-regs units and the reduced decoder, staging and recovery rows have not been
-run. The reduced rows have only been elaborated with slang at their table
-parameters.
+The profile and postdec units were laid out from commit `d137a4c`, whose
+RTL for these units is still current. Neither reached the result script. Their figures below come from the flow's global route report
+(`reports/asap7/<unit>/base/5_global_route.rpt`), which times the block with
+global route parasitics after the last repair, so they are estimates and
+not a pass. `make pnr-report` lists these units as errors, because their
+`ks_results.rpt` is missing.
+
+| Unit | Cells before layout | Macros | Step reached | Worst setup slack | Worst hold slack | Router DRC |
+|---|---|---|---|---|---|---|
+| `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
+| `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
+
+The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
+macros give a die of 455 um on a side, and the clock reaches the register
+cluster about 0.79 ns after the clock port. An input with the 5 percent
+minimum delay (118 ps) then needs about 0.7 ns of added delay to meet hold,
+and the hold buffers push inputs with the 30 percent maximum delay past
+setup. The worst hold path runs from `reg_req_i[35]` into the window state
+`win_q`, and the worst setup path from `map_req_valid_i[2]` through the hold
+buffers into the fetch unit's `arrive_beat`. One register-to-macro hold
+path into the column map RAM also fails by 15.34 ps at BC. This is not a fault of the
+RTL, so no RTL change was made. A denser floorplan should shorten the clock
+path. I/O delays that count the clock insertion delay would remove the
+conflict, but that is a change of `constraint.sdc` and has not been made.
+
+The profile run took 80 minutes from RTL to global route. Its router then
+reached 10 percent of the first detailed routing iteration in 42 minutes at
+about 9 GB, so it was stopped. The postdec run reached global route in 34
+minutes with no setup or hold violation left after repair. It was stopped
+as its detailed routing started, because it could not finish in the session
+and its cores went to the intake router. The intake router reached no
+violations after about two hours of detailed routing (5,863 after the first
+iteration), and the whole intake run took 3 hours 7 minutes. The
+machine load stayed
+between 14 and 18 throughout.
+
+The stripe and regs units were not run. No lane was free for the hours
+they need before the session ended, and the stripe change reached main only
+after main was merged for this run. The reduced rows were counted
+with `make pnr-count` only.
