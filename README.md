@@ -88,6 +88,7 @@ make lint elab test coverage formal mutants
 | `make syn-ent`, `make syn-ent-link` | The enterprise build timed whole, with the unit netlists linked into the top (outside CI) |
 | `make gate` | Synthesizes a reduced build of the whole top, checks in Icarus Verilog that its netlist leaves reset from X with every control output known, and runs the top-level `clean` test on the netlist (about an hour, outside CI) |
 | `make pnr`, `make pnr-report` | ASAP7 layout of the units of `syn/pnr/units.txt`, one at a time, and the table of their results (hours, outside CI) |
+| `make pnr-count` | Cell and macro counts of the units of `syn/pnr/units.txt` from the flow's synthesis step alone, before layout (outside CI) |
 
 `python3 dv/gen/gen_cases.py`, `gen_soft_cases.py` and `gen_stripe_cases.py`
 write the generated profiles and codewords in `dv/tests/cases/` again.
@@ -151,8 +152,13 @@ Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 | Unit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|
 | Tracker, full size | 12,416 | 14,355 of 14,355 | 0 | +32.8 / +670.5 ps | +104.2 / +37.0 ps | pass |
+| Intake, full size | 26,207 | 26,536 of 26,536 | 0 | +810.6 / +1,127.4 ps | +60.8 / +3.6 ps | pass |
+| Profile, full size | 15,607 before layout | not routed | not reached | -6.97 ps WC after global route | -276.78 ps WC after global route | not finished, misses timing on input ports |
+| Post-decode, full size | 23,152 before layout | not routed | not reached | +570.60 ps WC after global route | +25.16 ps WC after global route | not finished |
 
-No other unit has been laid out yet.
+The tracker row predates the tracker's key select of this release. Stripe,
+registers and the reduced rows have not been laid out. `make pnr-count`
+gives the cell counts of the reduced rows before layout.
 
 ## Known issues
 
@@ -168,11 +174,24 @@ found by a probe or a review, with its reason.
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
   frame loads, so a shorter reset could only fire the assertions.
-- Layout (`make pnr`) has run on the tracker alone, which passes. The other
-  small units and the reduced decoders, staging and recovery have not been laid
-  out. The reduced rows of `syn/pnr/units.txt` were only elaborated, and the
-  reduced hard decoder may exceed 40,000 cells because `ks_hard_dec` fixes its
-  largest Z at 256. The tracker's router peaked at 10.1 GB.
+- Layout (`make pnr`) has passed on the tracker and intake only. Profile and
+  post-decode were stopped in detailed routing because they could not finish
+  in the session, so their figures are global-route estimates. Stripe and the
+  registers were not run. A unit of about 25,000 cells took three hours on
+  this machine under load, and its router peaked near 9 GB.
+- The profile unit misses timing on its input ports after global route (hold
+  -276.78 ps, setup -6.97 ps at WC). Its 23 `fakeram7_2048x39` macros give a
+  die 455 um on a side, where the clock reaches the registers about 0.79 ns
+  after the clock port, so inputs with the 5% minimum delay cannot meet hold
+  without pushing inputs with the 30% maximum delay past setup. Port delays
+  that count the clock insertion delay, or a denser floorplan, would remove
+  the conflict; neither was tried.
+- None of the reduced hard decoder, recovery, staging or soft decoder rows
+  comes under 40,000 cells at any setting of its parameters (54,502, 86,625,
+  94,211 and 128,383 cells, `make pnr-count`). Logic sized by the 256-bit
+  staging beat, control, and flop arrays that are macros at full size keep
+  them there, so they have not been laid out. Laying out their sub-blocks
+  separately is the way left.
 - The gate-level check runs on a reduced build, because the client build's
   684,000 cells are too many to simulate at gate level in a working session.
   Only the `clean` test runs on the netlist, in Verilator with each cell
