@@ -102,7 +102,7 @@ release. Targets are the requirements' figures.
 |---|---|---|---|
 | Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.21 GB/s at 3.06 iterations | `make test` (top-level `throughput`, which fails below 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` (another seed) | `make test`, `make soft-speed` |
-| Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on both builds | `make test` (top-level `recovery_bound`) |
+| Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on the client build; on the enterprise build one job of 20 ends UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.842 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.924 | `make test` (top-level `soft_rate`) |
@@ -226,6 +226,15 @@ found by a probe or a review, with its reason.
 - The soft-bit assembler still waits on a bank of the held write-back, so a
   traffic pattern that keeps a beat's reads on those banks would lower the
   soft-plane rate. No test probes such a pattern.
+- The top-level `recovery_bound` test fails on the enterprise build and is
+  listed in `dv/top/known_failing.txt`. Job 0x0005 (seed 141) ends
+  UNCORRECTABLE after 10 reads, because its soft decode stops at 20
+  iterations. The reference model predicts the same result from the same read
+  data, so the design and the model agree. The test's read noise is drawn
+  from the simulation's one random stream in channel order, so the timing of
+  the soft-bit assembler's held write-back changed this job's noise, and the
+  frame does not converge. It passed before that change. The test needs noise
+  drawn per job, independent of the design's timing.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N: the figures hold at N = 11, while
