@@ -109,11 +109,12 @@ release. Targets are the requirements' figures.
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 98.97% of branches; client 99.50%, 98.84%; 40 named cover points hit | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
-| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 502,414 cells) | leaves reset from X with every control output known, and passes one top-level test | reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
+| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 509,630 cells) | leaves reset from X with every control output known, and passes one top-level test | reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
-The gate-level check ran on the RTL before the soft decoder's 10-bit APP, the
-recovery decision change, the tracker's registered ready outputs and the
-stripe split were merged, and has not been repeated since. The accuracy
+The gate-level check ran on this release's RTL with the soft decoder's
+registered write address, the tracker's key select and the stripe change,
+but before the soft-bit assembler's held write-back and the stripe members'
+assertion change. The accuracy
 figures were taken with `SOFT_CTRL` at N = 11 for both the RTL
 and the float model, whose best factor on the curve frames is 11 / 16
 (`doc/accuracy.rst`).
