@@ -212,14 +212,12 @@ found by a probe or a review, with its reason.
   holds the grant waits one cycle, as the specification states.
 - The tracker's `one_ready_a` assertion follows from the way its two ready
   flops are loaded, so only a change to those lines can fire it.
-- The top-level `soft_rate` test measured 0.876 at every commit of the
-  previous release because its hard jobs had all ended before the first soft
-  read, so it measured soft reads overlapping each other. With hard jobs now
-  kept in flight beside each soft read, the soft-bit assembler of that release
-  reached 0.820. It now holds a write-back that meets the head's reads for one
-  cycle instead of stalling the head, and the test passes at 0.924. A soft
-  read can still wait behind steady first-read traffic when its class reserve
-  is below three slots (the reset reserve is eight).
+- The top-level `soft_rate` test of the previous release measured soft reads
+  overlapping each other, because its hard jobs had all ended before the
+  first soft read. With hard jobs kept in flight it measured 0.820 on the
+  previous soft-bit assembler, and it passes at 0.924 with the held
+  write-back. A soft read can still wait behind steady first-read traffic
+  when its class reserve is below three slots (the reset reserve is eight).
 - The linked enterprise run and the gate-level check predate the soft-bit
   assembler's held write-back. A beat can now leave the assembler before its
   held write-back lands; the read-end event follows at least two cycles after
