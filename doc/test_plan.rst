@@ -285,14 +285,10 @@ coverage``. The exclusions are of four kinds:
 Coverage results
 ----------------
 
-The figures below come from one run of ``make test`` followed by ``make
-coverage`` on the sources before the ``valley_start`` test was added. In that
-run the top-level ``throughput`` test on the enterprise build was stopped by
-its 900 s wall-clock limit on a machine with a load of about 27 on 8 cores
-(in an earlier run it passed after 227 s of CPU time and 894 s of wall time).
-Its data file is therefore missing, and ``make coverage`` failed on the
-incomplete run. The figures are those that ``make coverage`` printed from the
-193 data files of the other tests.
+The figures below come from the ``make test`` and ``make coverage`` of a
+clean-clone ``.ci/run`` of this release (217 data files, 5,847 checks passed,
+the enterprise ``recovery_bound`` test known failing). Each top-level test is
+limited to 900 s of CPU time, so a loaded machine no longer cuts a run short.
 
 .. list-table::
    :header-rows: 1
@@ -303,13 +299,13 @@ incomplete run. The figures are those that ``make coverage`` printed from the
      - Excluded lines
      - Excluded branches
    * - Enterprise
-     - 4,424 of 4,446 (99.51 %)
-     - 1,502 of 1,518 (98.95 %)
+     - 4,563 of 4,581 (99.61 %)
+     - 1,547 of 1,562 (99.04 %)
      - 77
      - 14
    * - Client
-     - 4,428 of 4,450 (99.51 %)
-     - 1,503 of 1,519 (98.95 %)
+     - 4,562 of 4,585 (99.50 %)
+     - 1,546 of 1,563 (98.91 %)
      - 73
      - 13
 
