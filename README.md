@@ -285,6 +285,9 @@ found by a probe or a review, with its reason.
   by a model that reports a wrong CRC outcome.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`); `make lint` checks the RTL separately.
-- A clean-clone run of `.ci/run` with an empty HOME passed in 28 minutes 24
-  seconds on this 8-core machine: `make test` took 13.5 minutes and
-  `make mutants` 12.6 minutes.
+- A clean-clone run of `.ci/run` with an empty HOME passed in 33 minutes 6
+  seconds on this 8-core machine, over the 30-minute aim: `make test` took 16
+  minutes, of which the soft decoder testbench alone took 963 s, and
+  `make mutants` 12.9 minutes.
+- The soft decoder testbench repeats its replay of frames from a file in the
+  `xchk` and `flush` tests; one task could serve both.
