@@ -144,23 +144,31 @@ def write_frames(path, profile, frames):
             out.write(line + "\n" + "\n".join(planes) + "\n")
 
 
-def dense_profile(name, mb, nb, z, seed, reverse):
-    """Every block row holds every column; reverse flips the load order of
-    each row against the previous one so that a row opens on the columns
-    the previous row wrote last."""
+def first_encodable(name, seed, make_profile):
+    """Build the profile of up to 32 seeds in turn and return the first
+    that has an encoder."""
     for attempt in range(32):
-        rng = np.random.default_rng(seed + 1000 * attempt)
-        shifts = rng.integers(0, z, (mb, nb))
-        entries = []
-        for row in range(mb):
-            order = range(nb - 1, -1, -1) if reverse and row % 2 else range(nb)
-            entries += [(row, c, int(shifts[row, c])) for c in order]
-        profile = lm.Profile(name, mb, nb, z, entries)
+        profile = make_profile(seed + 1000 * attempt)
         try:
             return profile, gc.Encoder(profile)
         except ValueError:
             continue
     sys.exit(f"{name}: no encodable matrix found")
+
+
+def dense_profile(name, mb, nb, z, seed, reverse):
+    """Every block row holds every column; reverse flips the load order of
+    each row against the previous one so that a row opens on the columns
+    the previous row wrote last."""
+    def make(attempt_seed):
+        rng = np.random.default_rng(attempt_seed)
+        shifts = rng.integers(0, z, (mb, nb))
+        entries = []
+        for row in range(mb):
+            order = range(nb - 1, -1, -1) if reverse and row % 2 else range(nb)
+            entries += [(row, c, int(shifts[row, c])) for c in order]
+        return lm.Profile(name, mb, nb, z, entries)
+    return first_encodable(name, seed, make)
 
 
 def wide_profile(name, nb, z, seed):
@@ -194,27 +202,20 @@ def halves_profile(name, mb, nb, z, seed):
     kb = nb - mb
     halves = [list(range(kb // 2)) + list(range(kb, nb, 2)),
               list(range(kb // 2, kb)) + list(range(kb + 1, nb, 2))]
-    for attempt in range(32):
-        rng = np.random.default_rng(seed + 1000 * attempt)
+
+    def make(attempt_seed):
+        rng = np.random.default_rng(attempt_seed)
         entries = [(row, c, int(rng.integers(0, z)))
                    for row in range(mb) for c in halves[row % 2]]
-        profile = lm.Profile(name, mb, nb, z, entries)
-        try:
-            return profile, gc.Encoder(profile)
-        except ValueError:
-            continue
-    sys.exit(f"{name}: no encodable matrix found")
+        return lm.Profile(name, mb, nb, z, entries)
+    return first_encodable(name, seed, make)
 
 
 def sparse_profile(name, mb, nb, z, degrees, seed):
-    for attempt in range(32):
-        profile = gc.build_profile(name, mb, nb, z, degrees,
-                                   seed + 1000 * attempt)
-        try:
-            return profile, gc.Encoder(profile)
-        except ValueError:
-            continue
-    sys.exit(f"{name}: no encodable matrix found")
+    return first_encodable(
+        name, seed,
+        lambda attempt_seed: gc.build_profile(name, mb, nb, z, degrees,
+                                              attempt_seed))
 
 
 def load_profile(path):
