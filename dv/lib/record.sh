@@ -1,12 +1,12 @@
 # Unit test verdicts, sourced by the unit run scripts
 
-# Record one test from its log: name, exit code, log. The log's closing line
-# must start with the name, so rename the testbench's own line first. A test
-# named in the file of known_list, when the script sets one, is counted apart.
+# Record one test from its log: name, exit code, log, and the name that starts
+# the log's closing line when it is not the test's own. A test named in the
+# file of known_list, when the script sets one, is counted apart.
 record() {
-  local name=$1 rc=$2 log=$3
+  local name=$1 rc=$2 log=$3 result_name=${4:-$1}
   local line listed=0
-  line=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  line=$(grep -E "^$result_name: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
   if [[ -n ${known_list:-} ]] && grep -qE "^$name([[:space:]]|$)" "$known_list" 2> /dev/null; then
     listed=1
   fi

@@ -15,28 +15,20 @@ passed=0
 failed=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
+source dv/lib/record.sh
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal
   --coverage-line --coverage-user dv/coverage/rtl_only.vlt --build-jobs "$jobs" -Irtl/lib)
 
 # Run one test on its fixed seed: name, executable, test, seed, data file
 run_test() {
   local name=$1 exe=$2 test=$3 seed=$4 data=$5
-  local log=$build/$name.log rc line
+  local log=$build/$name.log rc
   echo "== run $name (seed $seed)"
   timeout 300 "$exe" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +test="$test" +seed="$seed" +verilator+coverage+file+"$build/cov/$data.dat" >"$log" 2>&1
   rc=$?
   grep -E "^\[[0-9]+\] [a-z0-9]" "$log" | grep -v " PASS " | sed 's/^/  /'
-  line=$(grep -E "^$test: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
-  if [[ $rc -eq 0 && -n $line && $line == *" 0 failed" ]] &&
-    ! grep -qE "%Error|Assertion failed|assertion .* failed" "$log"; then
-    passed=$((passed + 1))
-    echo "PASS $name (${line#*: })"
-  else
-    failed=$((failed + 1))
-    echo "FAIL $name (exit $rc, ${line:-no result line}), log $log"
-    grep -m 5 -E "FAIL|%Error|Assertion" "$log" | sed 's/^/  /'
-  fi
+  record "$name" "$rc" "$log" "$test"
 }
 
 # Build from random initial state with assertions on
