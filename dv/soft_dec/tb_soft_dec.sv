@@ -834,6 +834,13 @@ module tb_soft_dec #(
     ref_soft_read(f.prof, f.codeword, strobes, error_permille, f.index);
   endtask
 
+  // Make a frame of a stored read and give its LLR set to the table
+  task automatic make_file_frame(int unsigned num, ref_soft_frame sf, output tb_frame f);
+    make_frame(num, sf.cw_index, sf.strobes, 0, f);
+    ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
+    llr_table[key_int(ref_llr_key(profile_t'(num), f.page_type, f.bucket, f.strobes))] = sf.llr;
+  endtask
+
   function automatic bit ctx_pending(int unsigned c);
     foreach (pending[i]) if (int'(pending[i].ctx) == c) return 1;
     return 0;
@@ -1023,9 +1030,7 @@ module tb_soft_dec #(
         ref_soft_frame sf = set.frames[k];
         tb_frame f;
         set_settings(sf.max_iter, sf.norm);
-        make_frame(0, sf.cw_index, sf.strobes, 0, f);
-        ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
-        llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+        make_file_frame(0, sf, f);
         queue_frame(f);
         drain(4000000);
         if (f.exp.converged != sf.exp_converged || f.exp.iterations != sf.exp_iterations)
@@ -1073,9 +1078,7 @@ module tb_soft_dec #(
         ref_soft_frame sf = set.frames[k];
         tb_frame f;
         set_settings(sf.max_iter, sf.norm);
-        make_frame(i, sf.cw_index, sf.strobes, 0, f);
-        ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
-        llr_table[key_int(ref_llr_key(profile_t'(i), f.page_type, f.bucket, f.strobes))] = sf.llr;
+        make_file_frame(i, sf, f);
         queue_frame(f);
         drain(4000000);
         tb_check(f.exp.converged && f.got.converged && f.pay_diff > 0 && !ref_payload_crc_ok(
@@ -1153,9 +1156,7 @@ module tb_soft_dec #(
       tb_frame f;
       set_settings(sf.max_iter, sf.norm);
       $display("[%0d] clip frame %0d at normalization %0d / 16", cycle, k, sf.norm);
-      make_frame(0, sf.cw_index, sf.strobes, 0, f);
-      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
-      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      make_file_frame(0, sf, f);
       queue_frame(f);
       drain(4000000);
       tb_check(f.exp.converged == sf.exp_converged && f.exp.iterations == sf.exp_iterations &&
@@ -1358,9 +1359,7 @@ module tb_soft_dec #(
       ref_soft_frame sf = set.frames[k];
       tb_frame f;
       set_settings(sf.max_iter, sf.norm);
-      make_frame(0, sf.cw_index, sf.strobes, 0, f);
-      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
-      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      make_file_frame(0, sf, f);
       queue_frame(f);
       send(1, k, (k % 2 == 0) ? 7 : 3, 10 * k);
       drain(2000000);
@@ -1375,9 +1374,7 @@ module tb_soft_dec #(
     foreach (set.frames[k]) begin
       ref_soft_frame sf = set.frames[k];
       tb_frame f;
-      make_frame(0, sf.cw_index, sf.strobes, 0, f);
-      ref_soft_index(f.prof, sf.plane0, sf.plane1, sf.plane2, f.index);
-      llr_table[key_int(ref_llr_key(0, f.page_type, f.bucket, f.strobes))] = sf.llr;
+      make_file_frame(0, sf, f);
       queue_frame(f);
       send(1, k + 6, 7, 5);
     end
