@@ -289,5 +289,3 @@ found by a probe or a review, with its reason.
   seconds on this 8-core machine, over the 30-minute aim: `make test` took 16
   minutes, of which the soft decoder testbench alone took 963 s, and
   `make mutants` 12.9 minutes.
-- The soft decoder testbench repeats its replay of frames from a file in the
-  `xchk` and `flush` tests; one task could serve both.
