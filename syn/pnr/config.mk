@@ -38,6 +38,10 @@ export VERILOG_INCLUDE_DIRS = $(KS_REPO)/rtl/lib
 export VERILOG_DEFINES      = -D KS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS   = $(if $(filter -,$(KS_PARAM_SPEC)),,$(subst =, ,$(subst $(comma), ,$(KS_PARAM_SPEC))))
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
+
+# Set the port clock latency after clock tree synthesis, then repair timing
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_DIR)/clock_insertion.tcl
 export SYNTH_ARGS           = -noabc
 
 # Macros that the RAM wrappers can pick
