@@ -312,9 +312,7 @@ specification now gives:
 * The LLR table is unchanged.
 
 The RTL and the integer model run with ``SOFT_CTRL`` set to an iteration
-limit of 20 and N = 11 (0x0B14). The reset value of ``SOFT_CTRL`` stays at
-N = 12, because the top-level ``recovery_bound`` frame fails to converge at
-N = 11.
+limit of 20 and N = 11 (0x0B14), which is also its reset value.
 
 Results
 -------

@@ -545,7 +545,7 @@ that is not a multiple of four is unmapped.
    * - 0x08C
      - ``SOFT_CTRL``
      - RW
-     - 0x00000C14
+     - 0x00000B14
      - 7:0 iteration limit of the soft decoder, 12:8 normalization factor N (the factor is N / 16). N above 16 is refused with PSLVERR and ``ErrApbValue``
    * - 0x090
      - ``ERASED_THRESH``

@@ -176,7 +176,7 @@
 
 /* Soft decoder, the normalization factor is NORM / 16 */
 #define KS_LDPC_SOFT_CTRL_OFFSET             0x08Cu
-#define KS_LDPC_SOFT_CTRL_RESET              0x00000C14u
+#define KS_LDPC_SOFT_CTRL_RESET              0x00000B14u
 #define KS_LDPC_SOFT_CTRL_MAX_ITER_SHIFT     0u
 #define KS_LDPC_SOFT_CTRL_MAX_ITER_MASK      0x000000FFu
 #define KS_LDPC_SOFT_CTRL_NORM_SHIFT         8u

@@ -204,7 +204,7 @@ class rec_tests extends top_tests;
       string name;
     } reg_case_t;
     reg_case_t cases[9] = '{
-        '{AddrSoftCtrl, 32'h0000_0C14, 32'h0000_1FFF, 32'h0000_1005, "SOFT_CTRL"},
+        '{AddrSoftCtrl, 32'h0000_0B14, 32'h0000_1FFF, 32'h0000_1005, "SOFT_CTRL"},
         '{AddrReadBudget, 32'h0000_000C, 32'h0000_000F, 32'h0000_0007, "READ_BUDGET"},
         '{AddrRetryCount, 32'h0000_0008, 32'h0000_000F, 32'h0000_0003, "RETRY_COUNT"},
         '{AddrValleyCtrl, 32'h0001_0208, 32'h0001_FF0F, 32'h0000_7F05, "VALLEY_CTRL"},
@@ -306,7 +306,7 @@ class rec_tests extends top_tests;
       reg_write(AddrReadBudget, 32'hC);
       reg_write(AddrSoftCtrl, 32'h0000_1014);
       reg_expect(AddrSoftCtrl, 32'h0000_1014, '1, "SOFT_CTRL with N = 16");
-      reg_write(AddrSoftCtrl, 32'h0000_0C14);
+      reg_write(AddrSoftCtrl, 32'h0000_0B14);
       reg_write(AddrValleyRange, 32'h0000_0505);
       reg_expect(AddrValleyRange, 32'h0000_0505, '1, "VALLEY_RANGE of one point");
       reg_write(AddrValleyRange, 32'h0000_3FC0);

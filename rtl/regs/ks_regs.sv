@@ -69,7 +69,7 @@ module ks_regs
   localparam logic [23:0] ReadTimeoutReset = 24'h0003E8;
   localparam logic [SlotW-1:0] RecoveryReserveReset = 9'd8;
   localparam logic [SlotW-1:0] MemberReserveReset = 9'd8;
-  localparam soft_cfg_t SoftCfgReset = '{max_iter: 8'd20, norm: 5'd12};
+  localparam soft_cfg_t SoftCfgReset = '{max_iter: 8'd20, norm: 5'd11};
   localparam logic [ReadsW-1:0] ReadBudgetReset = 4'd12;
   localparam logic [ReadsW-1:0] RetryCountReset = 4'd8;
   localparam logic [ReadsW-1:0] ValleyMaxReset = 4'd8;

@@ -115,7 +115,7 @@ The gate-level check ran on this release's RTL with the soft decoder's
 registered write address, the tracker's key select and the stripe change,
 but before the soft-bit assembler's held write-back and the stripe members'
 assertion change. The accuracy
-figures were taken with `SOFT_CTRL` at N = 11 for both the RTL
+figures were taken with `SOFT_CTRL` at its reset value, N = 11, for both the RTL
 and the float model, whose best factor on the curve frames is 11 / 16
 (`doc/accuracy.rst`).
 
@@ -236,14 +236,11 @@ found by a probe or a review, with its reason.
   drawn per job, independent of the design's timing.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
-- The soft decoder's accuracy depends on N: the figures hold at N = 11, while
-  the reset value of `SOFT_CTRL` is N = 12, which gives ratios of 1.24, 1.07
-  and 1.07 against the float model at its own N = 12. The reset value stays at
-  N = 12 because at N = 11 the soft decode of one job of the top-level
-  `recovery_bound` test (enterprise build, seed 141) stops at 20 iterations
-  and the job ends UNCORRECTABLE. The Python and
-  SystemVerilog models never differ on the clip of |Q| at 63, because it only
-  changes a message below N = 8.
+- The soft decoder's accuracy depends on N. The figures hold at N = 11, the
+  reset value of `SOFT_CTRL`. At N = 12 the ratios against the float model at
+  its own N = 12 were 1.24, 1.07 and 1.07. The Python and SystemVerilog models
+  never differ on the clip of |Q| at 63, because it only changes a message
+  below N = 8.
 - The soft decoder holds one frame at a time, so its load and unload do not
   overlap decoding. Below Q = 128 its load is limited by APP writes (about 2.7
   cycles a staging row at Z = 48).
