@@ -25,6 +25,7 @@ package ks_ref_soft_pkg;
   //       int unsigned strobes)
   //   ref_soft_set ref_load_soft(string path, int unsigned first = 0, int unsigned limit = all)
   //   int ref_soft_norm(int magnitude, int unsigned norm)
+  //   int ref_soft_channel(llr_t value)
   //   logic [31:0] ref_plane_crc(ref_profile p, ref_word_t plane[])   CRC-32 of N / 8 bytes
   //
   // Soft index i(n) of bit n is the count of strobes that read one (0 to S).
@@ -34,10 +35,28 @@ package ks_ref_soft_pkg;
   // check rows of one block row taken one after another, which is the same
   // because they share no bits. A limit of 0 runs no iteration.
 
-  localparam int AppMax = (1 << (AppW - 1)) - 1;
-  localparam int MsgMax = 31;
-  localparam int MinMax = 63;
-  localparam int ChanShift = 2;
+  // Figures of the specification's decoding rule. The model keeps its own
+  // copies so that a wrong design parameter cannot move the model with it, and
+  // the soft decoder testbench checks the design's widths against them.
+  localparam int SpecAppW = 10;
+  localparam int SpecAppMax = 511;
+  localparam int SpecMsgW = 6;
+  localparam int SpecMsgMax = 31;
+  localparam int SpecMagMax = 63;
+  localparam int SpecChanW = 5;
+  localparam int SpecChanMin = -16;
+  localparam int SpecChanMax = 15;
+  localparam int SpecChanScale = 4;
+  localparam int SpecSoftIndexW = 3;
+  localparam int SpecNormW = 5;
+  localparam int SpecNormMax = 16;
+  localparam int SpecNormRound = 8;
+  localparam int SpecNormShift = 4;
+
+  // Profile limits; a column has at most one circulant per block row, so
+  // SpecMaxRows is also the largest column degree
+  localparam int SpecMaxRows = 12;
+  localparam int SpecMaxCols = 152;
 
   typedef struct {
     bit converged;
@@ -76,8 +95,14 @@ package ks_ref_soft_pkg;
   endfunction
 
   function automatic int ref_soft_norm(int magnitude, int unsigned norm);
-    int v = (magnitude * int'(norm) + 8) >>> 4;
-    return (v > MsgMax) ? MsgMax : v;
+    int v = (magnitude * int'(norm) + SpecNormRound) >>> SpecNormShift;
+    return (v > SpecMsgMax) ? SpecMsgMax : v;
+  endfunction
+
+  // Read a channel value at the specification's width
+  function automatic int ref_soft_channel(llr_t value);
+    logic signed [SpecChanW-1:0] channel = value[SpecChanW-1:0];
+    return int'(channel);
   endfunction
 
   function automatic bit ref_soft_hard_bit(int unsigned index, int unsigned strobes);
@@ -168,10 +193,10 @@ package ks_ref_soft_pkg;
     int msg[];
     int unsigned col_base[];
     int unsigned shift[];
-    int unsigned row_first[MaxRows];
-    int unsigned row_count[MaxRows];
-    int unsigned bit_of[MaxCols];
-    int q[MaxCols];
+    int unsigned row_first[SpecMaxRows];
+    int unsigned row_count[SpecMaxRows];
+    int unsigned bit_of[SpecMaxCols];
+    int q[SpecMaxCols];
     int unsigned first, count, e, e1, n;
     int m1, m2, mag1, mag2, magnitude, value, updated;
     bit parity, product, clean;
@@ -179,10 +204,14 @@ package ks_ref_soft_pkg;
     // Locals sit here rather than in the loops, because a build with
     // --x-initial unique randomizes a loop-local variable on every pass
     if (index.size() < bits) $fatal(1, "%0d soft indices for %0d bits", index.size(), bits);
+    if (p.mb > SpecMaxRows || p.nb > SpecMaxCols)
+      $fatal(1, "%s: %0d x %0d is past the profile limits", p.name, p.mb, p.nb);
+    if (norm > SpecNormMax) $fatal(1, "normalization factor %0d above %0d", norm, SpecNormMax);
 
     // Start from the channel values
     app = new[bits];
-    for (int unsigned b = 0; b < bits; b++) app[b] = int'(llr[index[b][SoftIndexW-1:0]]) * (1 << ChanShift);
+    for (int unsigned b = 0; b < bits; b++)
+    app[b] = ref_soft_channel(llr[index[b][SpecSoftIndexW-1:0]]) * SpecChanScale;
     msg = new[edges * z];
     foreach (msg[i]) msg[i] = 0;
 
@@ -208,8 +237,8 @@ package ks_ref_soft_pkg;
         first = row_first[row];
         count = row_count[row];
         for (int unsigned k = 0; k < z; k++) begin
-          m1 = MinMax + 1;
-          m2 = MinMax + 1;
+          m1 = SpecMagMax + 1;
+          m2 = SpecMagMax + 1;
           e1 = 0;
           parity = 0;
           product = 0;
@@ -220,9 +249,9 @@ package ks_ref_soft_pkg;
             n = col_base[e] + (k + shift[e]) % z;
             bit_of[i] = n;
             parity ^= (app[n] < 0);
-            q[i] = ref_sat(app[n] - msg[e*z+k], AppMax);
+            q[i] = ref_sat(app[n] - msg[e*z+k], SpecAppMax);
             magnitude = (q[i] < 0) ? -q[i] : q[i];
-            if (magnitude > MinMax) magnitude = MinMax;
+            if (magnitude > SpecMagMax) magnitude = SpecMagMax;
             product ^= (q[i] < 0);
             if (magnitude < m1) begin
               m2 = m1;
@@ -232,7 +261,7 @@ package ks_ref_soft_pkg;
               m2 = magnitude;
             end
           end
-          if (count == 1) m2 = MinMax;
+          if (count == 1) m2 = SpecMagMax;
           if (parity) clean = 0;
 
           // Phase two: new messages and APP write-back
@@ -244,7 +273,7 @@ package ks_ref_soft_pkg;
             value = (i == e1) ? mag2 : mag1;
             if (product ^ (q[i] < 0)) value = -value;
             msg[e*z+k] = value;
-            updated = ref_sat(q[i] + value, AppMax);
+            updated = ref_sat(q[i] + value, SpecAppMax);
             if ((updated < 0) != (app[n] < 0)) clean = 0;
             app[n] = updated;
           end
@@ -352,7 +381,11 @@ package ks_ref_soft_pkg;
               f.exp_crc
           ) != 5)
         $fatal(1, "%s: bad results of frame %0d", path, i);
-      foreach (values[v]) f.llr[v] = llr_t'(values[v]);
+      foreach (values[v]) begin
+        if (values[v] < SpecChanMin || values[v] > SpecChanMax)
+          $fatal(1, "%s: channel value %0d of frame %0d out of range", path, values[v], i);
+        f.llr[v] = llr_t'(values[v]);
+      end
       f.exp_converged = (conv != 0);
       ref_read_planes(fd, path, s.beats, f.plane0);
       ref_read_planes(fd, path, s.beats, f.plane1);
