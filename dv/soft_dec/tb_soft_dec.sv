@@ -1493,6 +1493,31 @@ module tb_soft_dec #(
              "%0d frames written to %s", finished.size(), results_path));
   endtask
 
+  // Check the design's widths against the specification's figures, which the
+  // model holds apart, so that a wrong design parameter fails here
+  function automatic bit check_widths();
+    int unsigned bad = failed;
+    tb_check(AppW == SpecAppW, $sformatf("APP width %0d, specification %0d", AppW, SpecAppW));
+    tb_check(MsgW == SpecMsgW, $sformatf("message width %0d, specification %0d", MsgW, SpecMsgW));
+    tb_check(LlrW == SpecChanW, $sformatf(
+             "channel value width %0d, specification %0d", LlrW, SpecChanW));
+    tb_check(SoftIndexW == SpecSoftIndexW, $sformatf(
+             "soft index width %0d, specification %0d", SoftIndexW, SpecSoftIndexW));
+    tb_check(NormW == SpecNormW, $sformatf(
+             "normalization factor width %0d, specification %0d", NormW, SpecNormW));
+    tb_check(MaxRows == SpecMaxRows && MaxCols == SpecMaxCols, $sformatf(
+             "profile limit %0d x %0d, specification %0d x %0d", MaxRows, MaxCols, SpecMaxRows,
+             SpecMaxCols));
+`ifndef KS_SOFT_MODEL
+    tb_check((1 << ks_soft_dec_pkg::ChanShift) == SpecChanScale, $sformatf(
+             "channel scale %0d, specification %0d", 1 << ks_soft_dec_pkg::ChanShift,
+             SpecChanScale));
+    tb_check((1 << ks_soft_dec_pkg::AbsW) - 1 == SpecMagMax, $sformatf(
+             "largest |Q| %0d, specification %0d", (1 << ks_soft_dec_pkg::AbsW) - 1, SpecMagMax));
+`endif
+    return failed == bad;
+  endfunction
+
   initial begin
     int unsigned seed;
     automatic
@@ -1533,9 +1558,6 @@ module tb_soft_dec #(
     inval_valid = 1'b0;
     inval_profile = '0;
 
-    // Give the reset a falling edge before the first clock edge
-    u_reset.power_on();
-
     cfg.max_iter = IterW'(DefaultLimit);
     cfg.norm = NormW'(DefaultNorm);
     foreach (slot_state[s]) slot_state[s] = SlotFree;
@@ -1549,6 +1571,12 @@ module tb_soft_dec #(
     check_ref_default = !$test$plusargs("nocheck");
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 40000000;
     void'($urandom(seed));
+
+    // Stop at once on a width that differs from the specification
+    if (!check_widths()) finish_test();
+
+    // Give the reset a falling edge before the first clock edge
+    u_reset.power_on();
 
     // Load every profile that fits the build
     if (test_name != "file") begin
