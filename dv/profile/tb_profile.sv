@@ -11,6 +11,7 @@ module tb_profile;
 
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned LlrEntries = 4096;
+  localparam int unsigned LlrDataW = 5;
   localparam int unsigned ClearLimit = 520;
   localparam int unsigned ListLatency = 3;
   localparam int unsigned SetLatency = 2;
@@ -115,7 +116,7 @@ module tb_profile;
   bit prof_valid[NumProfiles];
   geom_t prof_geom[NumProfiles];
   gen_t prof_gen[NumProfiles];
-  logic [LlrW-1:0] llr_model[LlrEntries];
+  logic [LlrDataW-1:0] llr_model[LlrEntries];
   int unsigned llr_index;
   int unsigned inval_expected[$];
 
@@ -152,7 +153,7 @@ module tb_profile;
       llr_index = wdata[11:0];
     end
     if (!error && write && addr == AddrLlrData) begin
-      llr_model[llr_index] = wdata[LlrW-1:0];
+      llr_model[llr_index] = wdata[LlrDataW-1:0];
       llr_index = (llr_index + 1) % LlrEntries;
     end
   endtask
