@@ -259,8 +259,12 @@ found by a probe or a review, with its reason.
   data, because the APP of a bit is at most 436 in magnitude (4 x 16 + 12 x
   31). Its comparators are dead logic for frame data, and line coverage counts
   their arms as hit all the same.
-- The soft reference model takes its APP limit from the design's `AppW`
-  instead of the specification's 511, so a wrong `AppW` would move both.
+- The soft reference model keeps the specification's figures as its own
+  constants. The soft decoder testbench compares the design's APP, message,
+  channel value, soft index and normalization factor widths, profile limits,
+  channel scale and |Q| clip with them before reset and stops on a mismatch.
+  A wrong APP limit at the right width goes unseen by every test, because no
+  frame brings the APP past 436.
 - The clip of |Q| at 63 changes a soft decoder result only below N = 8, and
   seldom there. Only the soft decoder test `clip` sees it, on six frames at
   N = 6 that the generator searched for.
