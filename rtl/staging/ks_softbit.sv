@@ -287,7 +287,7 @@ module ks_softbit
 
   // The beat leaves before a held write-back lands. The read end that it may
   // carry reaches the event port several cycles later, so no decoder reads the
-  // slot before the write.
+  // slot before the write (ks_staging asserts this).
   assign out_valid_o = s3_valid_q;
   assign out_data_o  = s3_q.data;
   assign out_side_o  = s3_q.side;
@@ -337,5 +337,31 @@ module ks_softbit
   `KS_COVER(defer_read_c, defer && (held_banks & s3_banks) == '0)
   `KS_COVER(defer_write_c, defer && (held_banks & s3_banks) != '0)
   `KS_COVER(two_writes_c, held_valid_q && s3_lands)
+
+`ifndef KS_ASSERT_OFF
+  // List the write-backs that have not landed, the same four stages as the
+  // head's row check, for the decoder read check of ks_staging
+  localparam int unsigned NumPending = 4;
+
+  slot_t [MaxReadSlots-1:0] held_slots_q;
+  logic [NumPending-1:0] wb_pending;
+  logic [NumPending-1:0][1:0] wb_count;
+  slot_t [NumPending-1:0][MaxReadSlots-1:0] wb_slot;
+  logic [NumPending-1:0][BeatIndexW-1:0] wb_row;
+
+  // Keep every slot of a held write-back, where the design keeps only slot 0
+  always_ff @(posedge clk_i) begin
+    if (defer) begin
+      held_slots_q <= s3_q.slot;
+    end
+  end
+
+  assign wb_pending = {held_valid_q, s3_writes, s2_valid_q && s2_q.write, s1_valid_q && s1_q.write};
+  assign wb_count = {held_count_q, s3_q.count, s2_q.count, s1_q.count};
+  assign wb_slot = {held_slots_q, s3_q.slot, s2_q.slot, s1_q.slot};
+  assign wb_row = {held_row_q, s3_q.row, s2_q.row, s1_q.row};
+
+  `KS_ASSERT(held_slots_a, held_valid_q |-> held_slots_q[0] == held_slot_q)
+`endif
 
 endmodule

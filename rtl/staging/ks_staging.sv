@@ -298,4 +298,28 @@ module ks_staging
   `KS_ASSERT_KNOWN(free_ready_known_a, free_ready_o)
   `KS_ASSERT_KNOWN(err_valid_known_a, err_valid_o)
 
+`ifndef KS_ASSERT_OFF
+  // Check that no decoder read names a slot and row whose write-back is pending.
+  // The assembler's write-backs in flight are internal to it, so they are read by name.
+  // A read end reaches evt_o five cycles after its beat's S3, and the write lands by S3 + 1.
+  for (genvar i = 0; i < NUM_READERS; i++) begin : g_landed_check
+    logic pending_hit;
+
+    always_comb begin
+      pending_hit = 1'b0;
+      for (int unsigned p = 0; p < $bits(u_input.u_softbit.wb_pending); p++) begin
+        for (int unsigned b = 0; b < MaxReadSlots; b++) begin
+          if (u_input.u_softbit.wb_pending[p] && b < 32'(u_input.u_softbit.wb_count[p]) &&
+              u_input.u_softbit.wb_slot[p][b] == rd_req_i[i].slot &&
+              u_input.u_softbit.wb_row[p] == rd_req_i[i].beat) begin
+            pending_hit = 1'b1;
+          end
+        end
+      end
+    end
+
+    `KS_ASSERT(rd_write_landed_a, rd_req_valid_i[i] |-> !pending_hit)
+  end
+`endif
+
 endmodule
