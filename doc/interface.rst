@@ -1292,8 +1292,9 @@ the beats in flight.
 
 A beat leaves the assembler for the zero count and the read end three cycles
 after its reads, whether or not its write-back is held. The read-end event
-follows several cycles later, so a decoder never reads a slot before the last
-write-back of its read has landed.
+reaches ``evt_o`` no sooner than five cycles after the beat leaves, and a held
+write-back lands one cycle after it, so a decoder never reads a slot before the
+last write-back of its read has landed.
 
 The strobe count S is stored with the read at its slot request and used for the
 assembly and, through the dispatch, for the LLR lookup, so later register

@@ -220,8 +220,11 @@ found by a probe or a review, with its reason.
   when its class reserve is below three slots (the reset reserve is eight).
 - The linked enterprise run and the gate-level check predate the soft-bit
   assembler's held write-back. A beat can now leave the assembler before its
-  held write-back lands; the read-end event follows at least two cycles after
-  the write, which was worked out from the pipeline and is not asserted.
+  held write-back lands. Its read end reaches the event port no sooner than
+  five cycles after the beat leaves, which is at least four cycles after the
+  write. Staging asserts that no decoder read request names a slot and row
+  whose write-back is still in the assembler (`rd_write_landed_a`). Beats
+  still waiting in the assembler queue are not part of that check.
 - The soft-bit assembler still waits on a bank of the held write-back, so a
   traffic pattern that keeps a beat's reads on those banks would lower the
   soft-plane rate. No test probes such a pattern.
