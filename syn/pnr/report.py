@@ -28,8 +28,14 @@ class ReportError(Exception):
     pass
 
 
-def check_sdc(path):
-    """Every port delay comes as a min and max pair, and every exception has a reason above it."""
+def check_sdc(path, reference=False):
+    """Every port delay comes as a min and max pair, and every exception has a reason above it.
+
+    With reference set, every port delay must also count from a reference pin,
+    as clock_insertion.tcl sets them after clock tree synthesis.
+    """
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
     delays = {}
     previous = ""
     for number, line in enumerate(path.read_text().splitlines(), 1):
@@ -39,6 +45,8 @@ def check_sdc(path):
             bounds = {word for word in words if word in ("-min", "-max")}
             if len(bounds) != 1:
                 raise ReportError(f"{path}:{number}: port delay without one of -min and -max")
+            if reference and "-reference_pin" not in words:
+                raise ReportError(f"{path}:{number}: port delay not timed from the reference register")
             clock = words[words.index("-clock") + 1] if "-clock" in words else ""
             target = f"{words[0]} {clock} {words[-1]}"
             delays.setdefault(target, set()).update(bounds)
@@ -103,6 +111,7 @@ def count_drc(path):
 
 def unit_result(work, unit):
     reports = work / unit / "reports" / "asap7" / unit / "base"
+    check_sdc(work / unit / "results" / "asap7" / unit / "base" / "6_final.sdc", reference=True)
     design, timing = read_results(reports / "ks_results.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     passed = (
