@@ -301,7 +301,7 @@ package ks_ref_pkg;
     now_set.max_iter = 16;
     now_set.thresh = ref_default_thresh();
     now_set.soft_iter = 8'h14;
-    now_set.soft_norm = 5'h0C;
+    now_set.soft_norm = 5'h0B;
     now_set.budget = 12;
     now_set.retry_count = 8;
     now_set.valley_max = 8;
