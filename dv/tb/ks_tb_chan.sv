@@ -41,6 +41,9 @@ module ks_tb_chan
   flash_read active[$];
   flash_read all_reads[int];
   beat_rec_t injected[$];
+  int member_reads[longint unsigned];
+  int unsigned test_injects = 0;
+  int digest_file = 0;
   int next_id = 0;
   int current = -1;
   bit current_injected = 0;
@@ -48,11 +51,16 @@ module ks_tb_chan
   longint unsigned beats_sent = 0;
 
   initial begin
+    string digest_name;
     freq_ready_o = 0;
     fd_tvalid_o  = 0;
     fd_tdata_o   = '0;
     fd_tlast_o   = 0;
     fd_tuser_o   = '0;
+    if ($value$plusargs("read_digest=%s", digest_name)) begin
+      digest_file = $fopen(digest_name, "w");
+      if (digest_file == 0) $fatal(1, "cannot open read digest file %s", digest_name);
+    end
   end
 
   function automatic void set_fault(int row, fault_e kind, int param = 0, int on_read = AnyRead,
@@ -117,10 +125,19 @@ module ks_tb_chan
     end
   endfunction
 
-  // Queue a beat outside any read (stale or unexpected)
-  function automatic void inject(read_tag_t tag, int plane, bit last, bit error = 0);
+  // Queue a beat outside any read (stale or unexpected). A beat that a test injects takes its
+  // data from its own number among the test's injections, so that it does not hang on time.
+  function automatic void inject(read_tag_t tag, int plane, bit last, bit error = 0,
+                                 bit given = 0, beat_t data = '0);
     beat_rec_t b;
-    b.data = {8{$urandom()}};
+    if (given) begin
+      b.data = data;
+    end else begin
+      draw_stream stream;
+      stream = new(seed_of(StreamInject, test_injects, tag, plane));
+      test_injects++;
+      b.data = stream.beat();
+    end
     b.last = last;
     b.user.error = error;
     b.user.plane = PlaneIndexW'(plane);
@@ -157,6 +174,41 @@ module ks_tb_chan
     if (on_read == AnyRead) return 1;
     if (on_read == SoftRead) return strobes > 1 && soft_index == 0;
     return on_read == index;
+  endfunction
+
+  // Name the job and read number of a read. A host read takes its job's tag and the job's own
+  // read count from the model; a stripe member read takes the stripe's tag and the count of
+  // reads of its own wordline page.
+  function automatic void identify(flash_read r);
+    longint unsigned key;
+    int row;
+    row = int'(r.req.row);
+    r.job_tag = 32'hFFFF_FFFF;
+    if (ks_ref_pkg::job_of_row.exists(row)) r.job_tag = ks_ref_pkg::job_of_row[row].desc.tag;
+    if (int'(r.req.read_tag.ctx) < int'(ks_ref_pkg::host_ctx) && ks_ref_pkg::job_of_row.exists(
+            row
+        )) begin
+      r.job_read = ks_ref_pkg::job_of_row[row].reads.size();
+      return;
+    end
+    key = ks_nand_pkg::page_key(r.req.die, r.req.row, r.req.cw_index, r.req.page_type);
+    r.job_read = member_reads.exists(key) ? member_reads[key] : 0;
+    member_reads[key] = r.job_read + 1;
+  endfunction
+
+  // Fold a read's request and every beat it will send into one digest
+  function automatic longint unsigned read_digest(flash_read r);
+    longint unsigned h;
+    h = hash64({r.req.offsets, 8'(r.req.strobes), 8'(r.req.spacing), 16'(r.total)});
+    foreach (r.beat_data[b]) begin
+      for (int k = 0; k < BeatW / 64; k++) h = hash64(h ^ r.beat_data[b][64*k+:64]);
+      h = hash64(h ^ {r.beat_last[b], 8'(r.beat_plane[b])});
+    end
+    if (r.fault.kind != FaultNone) begin
+      for (int k = 0; k < BeatW / 64; k++) h = hash64(h ^ r.fault_data[64*k+:64]);
+      h = hash64(h ^ {32'(r.fault.kind), 8'(r.fault_plane), r.fault_last, r.fault_error});
+    end
+    return h;
   endfunction
 
   // Accept a read and prepare its planes and beats
@@ -206,6 +258,17 @@ module ks_tb_chan
     ks_nand_pkg::read_planes(req.die, req.row, req.cw_index, req.page_type, req.offsets, strobes,
                              int'(req.spacing), beats, r.planes);
 
+    // Seed the read's own stream from its job, wordline and read number
+    identify(r);
+    r.stream = new(seed_of(StreamRead, r.job_tag, req.die, req.row, req.cw_index, req.page_type,
+                           {int'(req.read_tag.ctx >= ks_ref_pkg::host_ctx), r.job_read}));
+
+    // Draw the error or stray beat of a fault before any filler
+    r.fault_data  = r.stream.beat();
+    r.fault_plane = int'(r.stream.range((1 << PlaneIndexW) - 1));
+    r.fault_last  = 1'(r.stream.range(1));
+    r.fault_error = 1'(r.stream.range(1));
+
     // Lay out the beats, with a wrong-length plane where the fault says
     for (int p = 0; p < strobes; p++) begin
       int length;
@@ -213,13 +276,19 @@ module ks_tb_chan
       if (p == r.fault.plane && r.fault.kind == FaultShortPlane) length = r.fault.param + 1;
       if (p == r.fault.plane && r.fault.kind == FaultLongPlane) length = beats + r.fault.param;
       for (int b = 0; b < length; b++) begin
-        r.beat_data.push_back(b < beats ? r.planes[p*beats+b] : {8{$urandom()}});
+        r.beat_data.push_back(b < beats ? r.planes[p*beats+b] : r.stream.beat());
         r.beat_last.push_back(b == length - 1);
         r.beat_plane.push_back(p);
       end
     end
     r.total = r.beat_data.size();
     if (r.fault.kind == FaultErrorBeat && r.fault.param + 1 < r.total) r.total = r.fault.param + 1;
+    r.digest = read_digest(r);
+    if (digest_file != 0) begin
+      $fdisplay(digest_file, "%0d %0d %0d %0d %0d %0d %0d %h %0d %0d %016h", r.job_tag,
+                int'(req.read_tag.ctx >= ks_ref_pkg::host_ctx), req.die, req.row, req.cw_index,
+                req.page_type, r.job_read, req.offsets, req.strobes, req.spacing, r.digest);
+    end
     all_reads[r.id] = r;
     waiting.push_back(r);
     reads_issued++;
@@ -236,10 +305,10 @@ module ks_tb_chan
 
     // An error beat ends the read whatever its last flag and plane index say
     if (r.fault.kind == FaultErrorBeat && k == r.total - 1) begin
-      b.data = {8{$urandom()}};
+      b.data = r.fault_data;
       b.user.error = 1;
-      b.user.plane = PlaneIndexW'($urandom());
-      b.last = 1'($urandom());
+      b.user.plane = PlaneIndexW'(r.fault_plane);
+      b.last = r.fault_last;
       return b;
     end
     b.user.plane = PlaneIndexW'(r.beat_plane[k]);
@@ -303,9 +372,9 @@ module ks_tb_chan
             tag = r.req.read_tag;
             if (r.fault.kind == FaultStaleBeat) begin
               tag.seq = tag.seq ^ 4'h8;
-              inject(tag, 0, $urandom_range(1), $urandom_range(1));
+              inject(tag, 0, r.fault_last, r.fault_error, 1, r.fault_data);
             end else begin
-              inject(tag, 1, $urandom_range(1));
+              inject(tag, 1, r.fault_last, 0, 1, r.fault_data);
             end
           end
           if (r.sent == r.total) begin

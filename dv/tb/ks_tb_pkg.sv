@@ -3,6 +3,73 @@
 package ks_tb_pkg;
   import ks_pkg::*;
 
+  // Test seed from +seed, the root of every private stream
+  int unsigned test_seed = 1;
+
+  // Kinds of private stream, so that a job and a read never share a seed
+  typedef enum int {
+    StreamJob = 1,
+    StreamRead = 2,
+    StreamInject = 3
+  } stream_e;
+
+  // Mix 64 bits (splitmix64 finalizer)
+  function automatic longint unsigned hash64(longint unsigned x);
+    longint unsigned z;
+    z = x + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  // Fold the test seed, a stream kind and up to six fields into one seed
+  function automatic longint unsigned seed_of(stream_e kind, longint unsigned a = 0,
+                                              longint unsigned b = 0, longint unsigned c = 0,
+                                              longint unsigned d = 0, longint unsigned e = 0,
+                                              longint unsigned f = 0);
+    longint unsigned h;
+    h = hash64({32'(kind), test_seed});
+    h = hash64(h ^ a);
+    h = hash64(h ^ b);
+    h = hash64(h ^ c);
+    h = hash64(h ^ d);
+    h = hash64(h ^ e);
+    return hash64(h ^ f);
+  endfunction
+
+  // Private random stream (xorshift64*). Draws from it never move the shared $urandom stream,
+  // which in Verilator is one per thread; $urandom(seed) would reseed that shared stream instead.
+  class draw_stream;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed == 0 ? 64'h9E37_79B9_7F4A_7C15 : seed;
+    endfunction
+
+    function int unsigned word();
+      longint unsigned product;
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      product = state * 64'h2545_F491_4F6C_DD1D;
+      return product[63:32];
+    endfunction
+
+    // Draw from [low, high], the bounds in either order as for $urandom_range
+    function int unsigned range(int unsigned a, int unsigned b = 0);
+      longint unsigned low, span;
+      low  = a < b ? a : b;
+      span = longint'(a < b ? b - a : a - b) + 1;
+      return int'(low + ((longint'(word()) * span) >> 32));
+    endfunction
+
+    function beat_t beat();
+      beat_t b;
+      for (int k = 0; k < BeatW / 32; k++) b[32*k+:32] = word();
+      return b;
+    endfunction
+  endclass
+
   // Faults the channel model can put on a read
   typedef enum int {
     FaultNone,
@@ -48,6 +115,14 @@ package ks_tb_pkg;
     int total;
     read_outcome_e outcome;
     int row_read;
+    int unsigned job_tag;
+    int job_read;
+    draw_stream stream;
+    longint unsigned digest;
+    beat_t fault_data;
+    int fault_plane;
+    bit fault_last;
+    bit fault_error;
     beat_t planes[$];
     beat_t beat_data[$];
     bit beat_last[$];

@@ -3,17 +3,19 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-usage="usage: dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
+usage="usage: [TIMING_CHECK=1] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
 build_dir=${1:?$usage}
 build=${2:?$usage}
 shift 2
 parallel=${PARALLEL:-2}
+timing_check=${TIMING_CHECK:-0}
 mkdir -p "$build_dir"
 build_dir=$(cd "$build_dir" && pwd)
 filelist=${FILELIST:-$root/rtl/ks_ldpc_$build.f}
 known_list=$root/dv/top/known_failing.txt
 
-# Test names with their fixed seeds
+# Test names with their fixed seeds. A third field names the test when an entry runs it on
+# another seed.
 tests=(
   "regs 101"
   "prof_load 102"
@@ -41,6 +43,8 @@ tests=(
   "timeout_window 124"
   "rec_regs 140"
   "recovery_bound 141"
+  "recovery_bound_2 241 recovery_bound"
+  "recovery_bound_3 341 recovery_bound"
   "rec_steps 142"
   "valley_edges 143"
   "valley_start 150"
@@ -128,32 +132,78 @@ if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
 fi
 echo "== built in $((SECONDS - start)) s"
 
-# Run one test and leave its verdict in a file
-run_one() {
-  local name=$1 seed=$2
-  local log=$build_dir/$name.log
-  local t0=$SECONDS
+# Run the simulation of one entry, writing a digest of every read it makes
+simulate() {
+  local seed=$1 test=$2 salt=$3 log=$4
   # Limit each test to 900 s of CPU time, so that a loaded machine cannot fail
   # it, and to an hour of wall clock in case it hangs without running
   (
     ulimit -t 900
-    exec timeout 3600 "$build_dir/obj/tb_top" +test="$name" +seed="$seed" \
+    exec timeout 3600 "$build_dir/obj/tb_top" +test="$test" +seed="$seed" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 +cases="$root/dv/tests/cases" \
-      +verilator+coverage+file+"$build_dir/cov/$name.dat"
+      +timing_salt="$salt" +read_digest="${log%.log}.digest" \
+      +verilator+coverage+file+"$build_dir/cov/$(basename "${log%.log}").dat"
   ) >"$log" 2>&1
   local rc=$?
+  [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
+    ! grep -qE "^ERROR|%Error|Assertion failed" "$log"
+}
+
+# Compare the read digests of two runs that differ only in their timing draws. Reads are
+# matched by stripe or job tag, die, wordline page and read number; a pair that asked for the
+# same offsets, strobes and spacing must carry the same data.
+compare_digests() {
+  awk '
+    { key = $1 " " $2 " " $3 " " $4 " " $5 " " $6 " " $7; n = ++seen[FILENAME, key]; key = key " " n }
+    FNR == NR { want[key] = $8 " " $9 " " $10; data[key] = $11; first++; next }
+    {
+      second++
+      if (!(key in want)) { only++; next }
+      if (want[key] != $8 " " $9 " " $10) { asked++; next }
+      same++
+      if (data[key] != $11) { wrong++; if (wrong <= 5) print "    data differs: " key }
+    }
+    END {
+      printf "    %d and %d reads, %d compared, %d with other requests, %d in one run only, %d with other data\n", first, second, same, asked, only + first - same - asked, wrong
+      exit (wrong > 0 || same == 0)
+    }' "$1" "$2"
+}
+
+# Run one entry and leave its verdict in a file
+run_one() {
+  local name=$1 seed=$2 test=${3:-$1}
+  local log=$build_dir/$name.log
+  local t0=$SECONDS
   local verdict=FAIL
-  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
-    ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
+  local note=""
+  if simulate "$seed" "$test" 0 "$log"; then
     verdict=PASS
   fi
+
+  # Run again with other timing and require the same data on every read both runs made
+  if [[ $timing_check == 1 ]]; then
+    local salted=$build_dir/$name.salted.log
+    local cycles cycles_salted
+    simulate "$seed" "$test" 7919 "$salted" || true
+    cycles=$(grep -m1 -oE "^summary: [0-9]+ cycles" "$log" | grep -oE "[0-9]+")
+    cycles_salted=$(grep -m1 -oE "^summary: [0-9]+ cycles" "$salted" | grep -oE "[0-9]+")
+    echo "  $name: $cycles cycles, $cycles_salted with salted timing" >"$build_dir/$name.timing"
+    if ! compare_digests "$build_dir/$name.digest" "$build_dir/$name.salted.digest" \
+      >>"$build_dir/$name.timing"; then
+      verdict=FAIL
+      note="read data moved with the timing"
+    elif [[ -z $cycles || $cycles == "$cycles_salted" ]]; then
+      verdict=FAIL
+      note="salted run did not change the timing"
+    fi
+  fi
   echo "$verdict $((SECONDS - t0))" >"$build_dir/$name.verdict"
-  local note
-  note=$(grep -m1 -E "^ERROR|%Error|Assertion failed|watchdog" "$log" || true)
+  [[ -z $note ]] && note=$(grep -m1 -E "^ERROR|%Error|Assertion failed|watchdog" "$log" || true)
   echo "  $name: $verdict in $((SECONDS - t0)) s${note:+  ($note)}"
+  [[ -f $build_dir/$name.timing ]] && cat "$build_dir/$name.timing"
 }
-export -f run_one
-export build_dir root
+export -f simulate compare_digests run_one
+export build_dir root timing_check
 
 # Start the longest tests first, so that the run does not end on one of them
 longest=(throughput cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
@@ -171,7 +221,8 @@ done
 echo "== running ${#tests[@]} tests, $parallel at a time"
 rm -rf "$build_dir"/*.verdict "$build_dir/cov"
 mkdir -p "$build_dir/cov"
-printf '%s\n' "${ordered[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$0" "$1"'
+rm -f "$build_dir"/*.timing
+printf '%s\n' "${ordered[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$0" "$1" "$2"'
 
 # Tally, keeping known failures apart
 passed=0

@@ -51,7 +51,6 @@ class rec_tests extends top_tests;
     set.get(index % set.count, cw);
     d = '0;
     d.tag = TagW'(next_tag);
-    next_tag = (next_tag + 1) % 65536;
     d.die = DieW'(die);
     d.row = RowAddrW'(row);
     d.cw_index = CwIndexW'(index % 4);
@@ -61,7 +60,7 @@ class rec_tests extends top_tests;
     foreach (cw[b]) q.push_back(cw[b]);
     ks_nand_pkg::erase_wordline(d.die, d.row, d.cw_index);
     ks_nand_pkg::program_page(d.die, d.row, d.cw_index, d.page_type, q, 0);
-    void'(add_job(d, cw));
+    new_job(d, cw);
     if (push) u_desc.push(d);
     return d;
   endfunction
@@ -239,7 +238,7 @@ class rec_tests extends top_tests;
     for (int e = 0; e < NumPageTypes * NumRetry; e++) begin
       logic [31:0] pattern;
       reg_expect(AddrRetryTable + 12'(4 * e), 32'h0, '1, "RETRY_TABLE reset");
-      pattern = $urandom();
+      pattern = stim_word();
       reg_write(AddrRetryTable + 12'(4 * e), pattern);
       reg_expect(AddrRetryTable + 12'(4 * e), pattern, '1, "RETRY_TABLE read-back");
     end
@@ -388,15 +387,29 @@ class rec_tests extends top_tests;
     foreach (jobs_b[i]) u_chan.release_row(int'(jobs_b[i].row));
     wait_jobs(2_000_000, "recovery_bound");
 
-    // Every job OK within 12 reads, most by soft decode, the held ones after a history read
+    // Every job within 12 reads of its own whatever its status, every job OK, most by soft
+    // decode, the held ones after a history read
     begin
       int by_soft;
       by_soft = 0;
       for (int t = from; t < first_tag(); t++) begin
         cpl_t c;
         c = jobs[t].cpl;
-        if (c.status != StatusOk || c.reads > 12) begin
-          fail($sformatf("recovery_bound: %s, expected OK within 12 reads", cpl_text(c)));
+        note($sformatf("recovery_bound: %s, %0d flash requests", cpl_text(c), jobs[t].reads.size()));
+        if (!jobs[t].completed) begin
+          fail($sformatf("recovery_bound: tag 0x%04x did not complete", t));
+          continue;
+        end
+        if (c.reads > 12 || jobs[t].reads.size() > 12) begin
+          fail($sformatf(
+               "recovery_bound: tag 0x%04x made %0d reads (completion says %0d), above the bound of 12",
+               t,
+               jobs[t].reads.size(),
+               c.reads
+               ));
+        end
+        if (c.status != StatusOk) begin
+          fail($sformatf("recovery_bound: %s, expected OK", cpl_text(c)));
         end
         if (c.step == StepSoftDecode) by_soft++;
       end
@@ -414,8 +427,8 @@ class rec_tests extends top_tests;
       end
     end
     largest = most_reads(from, first_tag());
-    $display("recovery_bound: largest read count %0d of a budget of 12 (%0d jobs)", largest,
-             first_tag() - from);
+    $display("recovery_bound: largest read count %0d of a budget of 12 (%0d jobs, %0d OK)",
+             largest, first_tag() - from, count_where(from, first_tag(), StatusOk));
     require(largest >= 10, "jobs went through every step");
     reg_write(AddrHardCtrl, 32'h10);
     set_policy();
@@ -976,7 +989,7 @@ class rec_tests extends top_tests;
     for (int i = 0; i < 120; i++) begin
       desc_t d;
       d = submit(1, "z32", i, DieClean, 0, 0);
-      if (i % 3 == 1) u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+      if (i % 3 == 1) u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
       if (i % 3 == 2) u_chan.set_fault(int'(d.row), FaultShortPlane, 0);
       u_desc.push(d);
       repeat ($urandom_range(60, 10)) @(posedge clk);

@@ -35,7 +35,7 @@ class stripe_tests extends top_tests;
 
   static function void garbage_plane(ref_profile p, output beat_t plane[$]);
     plane.delete();
-    for (int b = 0; b < int'(p.plane_beats()); b++) plane.push_back({8{$urandom()}});
+    for (int b = 0; b < int'(p.plane_beats()); b++) plane.push_back(stim_beat());
   endfunction
 
   static function void erased_page(ref_profile p, output beat_t plane[$]);
@@ -133,14 +133,13 @@ class stripe_tests extends top_tests;
     next_stripe_row++;
     d = '0;
     d.tag = TagW'(next_tag);
-    next_tag = (next_tag + 1) % 65536;
     d.die = DieW'(first_die + index);
     d.row = RowAddrW'(row);
-    d.cw_index = CwIndexW'($urandom_range(3));
-    d.page_type = PageTypeW'($urandom_range(2));
+    d.cw_index = CwIndexW'(stim_range(3));
+    d.page_type = PageTypeW'(stim_range(2));
     d.profile = big ? ProfileW'(0) : ProfileW'(1);
     d.dest = alloc_dest(g.profile.payload_bytes());
-    d.bucket = BucketW'($urandom_range(3));
+    d.bucket = BucketW'(stim_range(3));
     d.offsets = small_offsets();
     d.stripe_width = StripeWidthW'(g.width);
     d.member_index = MemberW'(index);
@@ -175,7 +174,7 @@ class stripe_tests extends top_tests;
       default: ;
     endcase
     g.member(index, cw);
-    void'(add_job(d, cw));
+    new_job(d, cw);
     note($sformatf(
          "stripe: tag 0x%04x width %0d index %0d first die %0d row 0x%06x, own codeword: %s%s",
          d.tag,
@@ -652,15 +651,15 @@ class stripe_tests extends top_tests;
         own_fault_e own;
         bit big;
         big   = i == 19;
-        width = big ? 3 : $urandom_range(6, 3);
-        index = $urandom_range(width - 1);
-        first = $urandom_range(int'(NumDies) - width, 16);
-        own   = own_fault_e'($urandom_range(2));
+        width = big ? 3 : stim_range(6, 3);
+        index = stim_range(width - 1);
+        first = stim_range(int'(NumDies) - width, 16);
+        own   = own_fault_e'(stim_range(2));
         stripes.push_back(submit_stripe(
-                          big, group_of(big, width, big ? 0 : $urandom_range(3)), index, first, own
+                          big, group_of(big, width, big ? 0 : stim_range(3)), index, first, own
                           ));
       end else begin
-        case ($urandom_range(
+        case (stim_range(
             3
         ))
           0: void'(submit(1, "z32", i, group_die(DiesClean)));

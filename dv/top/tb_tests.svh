@@ -39,7 +39,7 @@ class top_tests extends top_env;
   endfunction
 
   static function int group_die(int group);
-    return group + $urandom_range(GroupSize - 1);
+    return group + stim_range(GroupSize - 1);
   endfunction
 
   static function int first_tag();
@@ -140,7 +140,7 @@ class top_tests extends top_env;
       };
       foreach (addr[i]) begin
         logic [31:0] pattern;
-        pattern = $urandom();
+        pattern = stim_word();
         reg_write(addr[i], 32'hFFFF_FFFF);
         reg_expect(addr[i], mask[i], '1, "all ones");
         reg_write(addr[i], pattern);
@@ -200,7 +200,7 @@ class top_tests extends top_env;
           RegErrlogStatus
       };
       foreach (ro[i]) begin
-        reg_write_refused(ro[i], $urandom(), ErrApbReadOnly, {12'b0, ro[i]}, "read-only write");
+        reg_write_refused(ro[i], stim_word(), ErrApbReadOnly, {12'b0, ro[i]}, "read-only write");
       end
       reg_expect(RegId, 32'h4B53_4C44, '1, "ID after write");
       drain_log_all();
@@ -231,7 +231,7 @@ class top_tests extends top_env;
         apb_op(0, um[i], '0, data, slverr);
         if (!slverr) fail($sformatf("apb: read of unmapped 0x%03x not refused", um[i]));
         expect_log(ErrApbUnmapped, {11'b0, 1'b0, um[i]});
-        reg_write_refused(um[i], $urandom(), ErrApbUnmapped, {11'b0, 1'b1, um[i]},
+        reg_write_refused(um[i], stim_word(), ErrApbUnmapped, {11'b0, 1'b1, um[i]},
                           "unmapped write");
         if (i % 6 == 5) drain_log();
       end
@@ -288,7 +288,7 @@ class top_tests extends top_env;
       int unsigned sent;
       ref_word_t none[];
       d = base_desc(9, 0, 0, alloc_dest(64));
-      void'(add_job(d, none));
+      new_job(d, none);
       sent = u_desc.sent;
       u_desc.push(d);
       repeat (300) @(posedge clk);
@@ -653,7 +653,7 @@ class top_tests extends top_env;
       ref_word_t plane[];
       set.get(20 + i, cw);
       plane = new[cw.size()] (cw);
-      plane[plane.size()-1] |= ~ref_lane_mask(p.n_bits() % BeatW) & {8{$urandom()}};
+      plane[plane.size()-1] |= ~ref_lane_mask(p.n_bits() % BeatW) & stim_beat();
       void'(submit_forced(3, "z48", plane, cw));
     end
 
@@ -747,7 +747,7 @@ class top_tests extends top_env;
     foreach (plane[b]) plane[b] = '1;
     while (placed.size() < zeros) begin
       int i;
-      i = $urandom_range(p.n_bits() - 1);
+      i = stim_range(p.n_bits() - 1);
       if (!placed.exists(i)) begin
         placed[i] = 1;
         plane[i/BeatW][i%BeatW] = 1'b0;
@@ -815,28 +815,28 @@ class top_tests extends top_env;
       for (int i = 0; i < 24; i++) begin
         desc_t d;
         int p;
-        p = $urandom_range(1);
-        kind = $urandom_range(3);
+        p = stim_range(1);
+        kind = stim_range(3);
         case (kind)
           0: begin
-            erased_plane(get_profile(p ? "z32" : big_name), $urandom_range(20), plane);
+            erased_plane(get_profile(p ? "z32" : big_name), stim_range(20), plane);
             void'(submit_forced(p, p ? "z32" : big_name, plane, none));
           end
           1: begin
             d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
-            u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(
+            u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(
                              get_profile(p ? "z32" : big_name).plane_beats() - 1));
             u_desc.push(d);
           end
           2: begin
             d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
-            u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(
+            u_chan.set_fault(int'(d.row), FaultShortPlane, stim_range(
                              get_profile(p ? "z32" : big_name).plane_beats() - 2));
             u_desc.push(d);
           end
           default: begin
             d = submit(p, p ? "z32" : big_name, i, group_die(DiesClean), 0, 0);
-            u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(6, 1));
+            u_chan.set_fault(int'(d.row), FaultLongPlane, stim_range(6, 1));
             u_desc.push(d);
           end
         endcase
@@ -870,7 +870,7 @@ class top_tests extends top_env;
       case (i % 4)
         0: u_chan.set_fault(int'(d.row), FaultErrorBeat, 0);
         1: u_chan.set_fault(int'(d.row), FaultErrorBeat, beats - 1);
-        2: u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+        2: u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
         default: ;
       endcase
       u_desc.push(d);
@@ -901,7 +901,7 @@ class top_tests extends top_env;
         0: u_chan.set_fault(int'(d.row), FaultShortPlane, 0);
         1: u_chan.set_fault(int'(d.row), FaultShortPlane, beats - 2);
         2: u_chan.set_fault(int'(d.row), FaultLongPlane, 1);
-        3: u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(9, 2));
+        3: u_chan.set_fault(int'(d.row), FaultLongPlane, stim_range(9, 2));
         default: ;
       endcase
       u_desc.push(d);
@@ -929,8 +929,8 @@ class top_tests extends top_env;
       beats = get_profile(p ? "z32" : big_name).plane_beats();
       d = submit(p, p ? "z32" : big_name, i, group_die(p ? DiesNoisy : DiesMild), 0, 0);
       case (i % 4)
-        0: u_chan.set_fault(int'(d.row), FaultStaleBeat, $urandom_range(beats - 2));
-        1: u_chan.set_fault(int'(d.row), FaultWrongPlane, $urandom_range(beats - 2));
+        0: u_chan.set_fault(int'(d.row), FaultStaleBeat, stim_range(beats - 2));
+        1: u_chan.set_fault(int'(d.row), FaultWrongPlane, stim_range(beats - 2));
         default: ;
       endcase
       u_desc.push(d);
@@ -938,15 +938,15 @@ class top_tests extends top_env;
       // Beats for contexts that have no read
       if (i % 5 == 0) begin
         read_tag_t tag;
-        tag.ctx = CtxW'(HostCtx + $urandom_range(MemberCtx - 1));
-        tag.seq = SeqW'($urandom());
-        u_chan.inject(tag, 0, $urandom_range(1), $urandom_range(1));
+        tag.ctx = CtxW'(HostCtx + stim_range(MemberCtx - 1));
+        tag.seq = SeqW'(stim_word());
+        u_chan.inject(tag, 0, stim_range(1), stim_range(1));
       end
       if (i % 7 == 0) begin
         read_tag_t tag;
-        tag.ctx = CtxW'(511 - $urandom_range(100));
-        tag.seq = SeqW'($urandom());
-        u_chan.inject(tag, $urandom_range(7), 1, $urandom_range(1));
+        tag.ctx = CtxW'(511 - stim_range(100));
+        tag.seq = SeqW'(stim_word());
+        u_chan.inject(tag, stim_range(7), 1, stim_range(1));
       end
       if (i % 10 == 9) begin
         wait_jobs();
@@ -975,7 +975,7 @@ class top_tests extends top_env;
       case (i % 3)
         0: begin
           longint unsigned line;
-          line = d.dest + 32 * longint'($urandom_range((bytes - 1) / 32));
+          line = d.dest + 32 * longint'(stim_range((bytes - 1) / 32));
           u_mem.add_error_range(line, line + 32, (i % 2) ? 2'b10 : 2'b11);
         end
         default: ;
@@ -1321,14 +1321,14 @@ class top_tests extends top_env;
       int beats;
       int roll;
       int die;
-      p = $urandom_range(9) < 3 ? 0 : 1 + $urandom_range(3);
+      p = stim_range(9) < 3 ? 0 : 1 + stim_range(3);
       beats = get_profile(names[p]).plane_beats();
-      roll = $urandom_range(99);
-      die = $urandom_range(NumDies - 1);
+      roll = stim_range(99);
+      die = stim_range(NumDies - 1);
       if (roll < 3) begin
         ref_word_t plane[];
         ref_word_t none [];
-        erased_plane(get_profile(names[p]), $urandom_range(30), plane);
+        erased_plane(get_profile(names[p]), stim_range(30), plane);
         void'(submit_forced(p, names[p], plane, none));
         continue;
       end
@@ -1342,31 +1342,31 @@ class top_tests extends top_env;
         wrong = ref_load_cw({cases_dir, "/z32_wrong.cw"});
         ref_load_index({cases_dir, "/z32_wrong.idx"}, index);
         good = get_codewords("z32");
-        k = $urandom_range(wrong.count - 1);
+        k = stim_range(wrong.count - 1);
         wrong.get(k, plane);
         good.get(index[k], cw);
         void'(submit_forced(1, "z32", plane, cw));
         continue;
       end
-      d = submit(p, names[p], i, die, $urandom_range(1), 0);
-      if (roll < 9) u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
-      else if (roll < 12) u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(beats - 2));
-      else if (roll < 15) u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(5, 1));
+      d = submit(p, names[p], i, die, stim_range(1), 0);
+      if (roll < 9) u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
+      else if (roll < 12) u_chan.set_fault(int'(d.row), FaultShortPlane, stim_range(beats - 2));
+      else if (roll < 15) u_chan.set_fault(int'(d.row), FaultLongPlane, stim_range(5, 1));
       else if (roll < 18 && beats > 1) begin
-        u_chan.set_fault(int'(d.row), FaultStaleBeat, $urandom_range(beats - 2));
+        u_chan.set_fault(int'(d.row), FaultStaleBeat, stim_range(beats - 2));
       end else if (roll < 20 && beats > 1) begin
-        u_chan.set_fault(int'(d.row), FaultWrongPlane, $urandom_range(beats - 2));
+        u_chan.set_fault(int'(d.row), FaultWrongPlane, stim_range(beats - 2));
       end else if (roll < 23) begin
         longint unsigned line;
         line = d.dest +
-            32 * longint'($urandom_range((get_profile(names[p]).payload_bytes() - 1) / 32));
-        u_mem.add_error_range(line, line + 32, 2'b10 | 2'($urandom_range(1)));
+            32 * longint'(stim_range((get_profile(names[p]).payload_bytes() - 1) / 32));
+        u_mem.add_error_range(line, line + 32, 2'b10 | 2'(stim_range(1)));
       end else if (roll < 26) begin
-        kind = $urandom_range(3);
+        kind = stim_range(3);
         case (kind)
           0: d.profile = 4'd11;
-          1: d.dest[4:0] = 5'($urandom_range(31, 1));
-          2: d.stripe_width = 6'($urandom_range(63, 33));
+          1: d.dest[4:0] = 5'(stim_range(31, 1));
+          2: d.stripe_width = 6'(stim_range(63, 33));
           default: d.stripe_width = 6'd1;
         endcase
         jobs[int'(d.tag)].desc = d;
@@ -1479,17 +1479,17 @@ class top_tests extends top_env;
     int beats;
     int roll;
     beats = get_profile("z32").plane_beats();
-    roll  = $urandom_range(99);
+    roll  = stim_range(99);
     if (roll < 25) begin
-      erased_plane(get_profile("z32"), $urandom_range(20), plane);
+      erased_plane(get_profile("z32"), stim_range(20), plane);
       void'(submit_forced(1, "z32", plane, none));
       return;
     end
-    d = submit(1, "z32", $urandom_range(63), group_die(DiesClean), 0, 0);
-    if (roll < 45) u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+    d = submit(1, "z32", stim_range(63), group_die(DiesClean), 0, 0);
+    if (roll < 45) u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
     else if (roll < 60 && beats > 1) begin
-      u_chan.set_fault(int'(d.row), FaultShortPlane, $urandom_range(beats - 2));
-    end else if (roll < 70) u_chan.set_fault(int'(d.row), FaultLongPlane, $urandom_range(4, 1));
+      u_chan.set_fault(int'(d.row), FaultShortPlane, stim_range(beats - 2));
+    end else if (roll < 70) u_chan.set_fault(int'(d.row), FaultLongPlane, stim_range(4, 1));
     else if (roll < 74) begin
       u_chan.hold_row(int'(d.row));
       held_rows.push_back(int'(d.row));
@@ -1575,12 +1575,12 @@ class top_tests extends top_env;
     beats = get_profile(name).plane_beats();
     case (index % 8)
       0: begin
-        erased_plane(get_profile(name), $urandom_range(10), plane);
+        erased_plane(get_profile(name), stim_range(10), plane);
         void'(submit_forced(p, name, plane, none));
       end
       1: begin
         d = submit(p, name, index, group_die(DiesClean), 0, 0);
-        u_chan.set_fault(int'(d.row), FaultErrorBeat, $urandom_range(beats - 1));
+        u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
         u_desc.push(d);
       end
       2: begin

@@ -338,6 +338,9 @@ module tb_top;
   ref_profile profiles[string];
   ref_cw_set codewords[string];
   int unsigned next_tag = 1;
+  longint unsigned next_job = 0;
+  draw_stream job_stream;
+  longint unsigned job_stream_of = 64'hFFFF_FFFF_FFFF_FFFF;
   int unsigned next_row = 16;
   longint unsigned next_dest = DestBase;
   bit log_drain_on = 0;
@@ -504,17 +507,49 @@ module tb_top;
       if (status[5:0] != 0) fail($sformatf("log: %0d entries remain after draining", status[5:0]));
     endtask
 
+    // Draw stimulus from the stream of the job about to be queued, seeded by its tag and number,
+    // so that what a job reads does not hang on when the test reached it
+    static function draw_stream stim();
+      if (job_stream_of != next_job) begin
+        job_stream = new(seed_of(StreamJob, next_tag, next_job));
+        job_stream_of = next_job;
+      end
+      return job_stream;
+    endfunction
+
+    static function int unsigned stim_range(int unsigned a, int unsigned b = 0);
+      return stim().range(a, b);
+    endfunction
+
+    static function int unsigned stim_word();
+      return stim().word();
+    endfunction
+
+    static function beat_t stim_beat();
+      return stim().beat();
+    endfunction
+
+    // Register a job under the next tag, which moves the test on to the following job's stream
+    static function void new_job(desc_t d, ref_word_t codeword[]);
+      if (int'(d.tag) != int'(next_tag)) begin
+        fail($sformatf("test: job queued with tag 0x%04x, next tag 0x%04x", d.tag, next_tag));
+      end
+      void'(add_job(d, codeword));
+      next_tag = (next_tag + 1) % 65536;
+      next_job++;
+    endfunction
+
     // Allocate a payload area whose 4 KiB position varies
     static function longint unsigned alloc_dest(int unsigned bytes);
       longint unsigned dest;
-      dest = next_dest + 32 * longint'($urandom_range(127));
+      dest = next_dest + 32 * longint'(stim_range(127));
       next_dest = dest + ((longint'(bytes) + 31) / 32) * 32 + 64;
       return dest;
     endfunction
 
     static function offsets_t small_offsets();
       offsets_t o;
-      for (int k = 0; k < NumOffsets; k++) o[k] = OffsetW'($urandom_range(2) - 1);
+      for (int k = 0; k < NumOffsets; k++) o[k] = OffsetW'(stim_range(2) - 1);
       return o;
     endfunction
 
@@ -522,11 +557,10 @@ module tb_top;
       desc_t d;
       d = '0;
       d.tag = TagW'(next_tag);
-      next_tag = (next_tag + 1) % 65536;
       d.die = DieW'(die);
       d.row = RowAddrW'(next_row);
       next_row++;
-      d.cw_index = CwIndexW'($urandom_range(3));
+      d.cw_index = CwIndexW'(stim_range(3));
       d.page_type = PageTypeW'(page);
       d.profile = ProfileW'(number);
       d.bucket = BucketW'(0);
@@ -536,11 +570,11 @@ module tb_top;
     endfunction
 
     static function int pick_die();
-      return $urandom_range(NumDies - 1);
+      return stim_range(NumDies - 1);
     endfunction
 
     static function int pick_page(int die);
-      return $urandom_range(ks_nand_pkg::num_pages(die) - 1);
+      return stim_range(ks_nand_pkg::num_pages(die) - 1);
     endfunction
 
     // Program a codeword, register the job and queue its descriptor
@@ -561,7 +595,7 @@ module tb_top;
       foreach (cw[b]) q.push_back(cw[b]);
       ks_nand_pkg::erase_wordline(d.die, d.row, d.cw_index);
       ks_nand_pkg::program_page(d.die, d.row, d.cw_index, d.page_type, q, bucket);
-      void'(add_job(d, cw));
+      new_job(d, cw);
       if (push) u_desc.push(d);
       return d;
     endfunction
@@ -580,7 +614,7 @@ module tb_top;
       foreach (plane[b]) q.push_back(plane[b]);
       ks_nand_pkg::erase_wordline(d.die, d.row, d.cw_index);
       ks_nand_pkg::force_plane(d.die, d.row, d.cw_index, d.page_type, q);
-      void'(add_job(d, original));
+      new_job(d, original);
       u_desc.push(d);
       return d;
     endfunction
@@ -820,6 +854,15 @@ module tb_top;
 
   initial begin
     int unsigned seed;
+    int unsigned salt;
+
+    // Move the shared random stream on by a number of draws. Only timing is drawn from it (latency,
+    // interleave, backpressure and gaps), so two runs that differ in the salt alone must read
+    // the same data for every read they both make.
+    if ($value$plusargs("timing_salt=%d", salt) && salt != 0) begin
+      $display("timing draws salted by %0d", salt);
+      repeat (salt) void'($urandom());
+    end
 
     // Drive reset from high to low after time zero, so that the synchronizer's asynchronous
     // assert is an event. When the synchronizer starts at zero its output has no edge, but the
@@ -830,6 +873,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean";
     if (!$value$plusargs("cases=%s", cases_dir)) cases_dir = "dv/tests/cases";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    test_seed = seed;
     if ($test$plusargs("verbose")) verbose = 1;
     if ($value$plusargs("watchdog=%d", watchdog_limit)) begin
       $display("watchdog at %0d cycles", watchdog_limit);
