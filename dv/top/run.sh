@@ -3,7 +3,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-usage="usage: [TIMING_CHECK=1] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
+usage="usage: [TIMING_CHECK=1] [REUSE_BUILD=1] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
 build_dir=${1:?$usage}
 build=${2:?$usage}
 shift 2
@@ -110,27 +110,31 @@ if [[ ! -f $filelist ]]; then
   exit 1
 fi
 
-# Build once
-echo "== building tb_top for the $build build"
-start=$SECONDS
-(
-  cd "$root" &&
-    verilator --binary --timing --assert --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" --timescale 1ps/1ps \
-      -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
-      --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
-      -f "$filelist" \
-      dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv \
-      dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_axi_mem.sv \
-      dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
-      --top-module tb_top -Mdir "$build_dir/obj" -o tb_top
-) >"$build_dir/build.log" 2>&1
-if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
-  tail -n 30 "$build_dir/build.log"
-  echo "build failed, see $build_dir/build.log"
-  echo "0 passed, ${#tests[@]} failed"
-  exit 1
+# Build once, or take the last build when REUSE_BUILD=1
+if [[ ${REUSE_BUILD:-0} == 1 && -x $build_dir/obj/tb_top ]]; then
+  echo "== reusing $build_dir/obj/tb_top"
+else
+  echo "== building tb_top for the $build build"
+  start=$SECONDS
+  (
+    cd "$root" &&
+      verilator --binary --timing --assert --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" --timescale 1ps/1ps \
+        -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
+        --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
+        -f "$filelist" \
+        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv \
+        dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_axi_mem.sv \
+        dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
+        --top-module tb_top -Mdir "$build_dir/obj" -o tb_top
+  ) >"$build_dir/build.log" 2>&1
+  if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
+    tail -n 30 "$build_dir/build.log"
+    echo "build failed, see $build_dir/build.log"
+    echo "0 passed, ${#tests[@]} failed"
+    exit 1
+  fi
+  echo "== built in $((SECONDS - start)) s"
 fi
-echo "== built in $((SECONDS - start)) s"
 
 # Run the simulation of one entry, writing a digest of every read it makes
 simulate() {
@@ -180,14 +184,16 @@ run_one() {
     verdict=PASS
   fi
 
-  # Run again with other timing and require the same data on every read both runs made
+  # Run again with other timing, require the same data on every read both runs made and the
+  # test to pass both times
   if [[ $timing_check == 1 ]]; then
     local salted=$build_dir/$name.salted.log
-    local cycles cycles_salted
-    simulate "$seed" "$test" 7919 "$salted" || true
+    local cycles cycles_salted salted_verdict=PASS
+    simulate "$seed" "$test" 7919 "$salted" || salted_verdict=FAIL
     cycles=$(grep -m1 -oE "^summary: [0-9]+ cycles" "$log" | grep -oE "[0-9]+")
     cycles_salted=$(grep -m1 -oE "^summary: [0-9]+ cycles" "$salted" | grep -oE "[0-9]+")
-    echo "  $name: $cycles cycles, $cycles_salted with salted timing" >"$build_dir/$name.timing"
+    echo "  $name: $cycles cycles, $cycles_salted with salted timing, salted run $salted_verdict" \
+      >"$build_dir/$name.timing"
     if ! compare_digests "$build_dir/$name.digest" "$build_dir/$name.salted.digest" \
       >>"$build_dir/$name.timing"; then
       verdict=FAIL
@@ -195,6 +201,9 @@ run_one() {
     elif [[ -z $cycles || $cycles == "$cycles_salted" ]]; then
       verdict=FAIL
       note="salted run did not change the timing"
+    elif [[ $salted_verdict == FAIL ]]; then
+      verdict=FAIL
+      note="failed with salted timing, see $salted"
     fi
   fi
   echo "$verdict $((SECONDS - t0))" >"$build_dir/$name.verdict"
