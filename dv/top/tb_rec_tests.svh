@@ -972,8 +972,10 @@ class rec_tests extends top_tests;
     check_idle("rec_stats");
   endtask
 
-  // Reads that end inside the read-timeout window
+  // Reads that end inside the read-timeout window. Events of one context in consecutive cycles
+  // are rare here, so enough reads are sent to meet them on more than one seed.
   static task test_timeout_window();
+    localparam int Jobs = 360;
     int from;
     int beats;
     start_block();
@@ -986,7 +988,7 @@ class rec_tests extends top_tests;
     drain_log_often(1);
     from  = first_tag();
     beats = get_profile("z32").plane_beats();
-    for (int i = 0; i < 120; i++) begin
+    for (int i = 0; i < Jobs; i++) begin
       desc_t d;
       d = submit(1, "z32", i, DieClean, 0, 0);
       if (i % 3 == 1) u_chan.set_fault(int'(d.row), FaultErrorBeat, stim_range(beats - 1));
@@ -1010,9 +1012,10 @@ class rec_tests extends top_tests;
         end
       end
       note($sformatf("timeout_window: %0d reads ended inside the window", in_window));
-      require(in_window >= 30, "reads ending inside the timeout window");
+      require(in_window >= Jobs / 4, "reads ending inside the timeout window");
     end
-    require(count_where(from, first_tag(), StatusFlashError) >= 20, "timeouts and flash errors");
+    require(count_where(from, first_tag(), StatusFlashError) >= Jobs / 6,
+            "timeouts and flash errors");
     require(count_where(from, first_tag(), StatusOk) >= 10, "reads decoded inside the window");
     reg_write(AddrReadTimeout, 32'h3E8);
     check_idle("timeout_window");
