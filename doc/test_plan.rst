@@ -33,6 +33,53 @@ read of S strobes senses it at offset + k x spacing for k from -(S - 1) / 2 to
 ``ks_nand_pkg`` holds the programmed pages and serves the channel model from
 the voltage model.
 
+A frame's bits never depend on when its read is served. Verilator keeps one
+``$urandom`` stream for the whole simulation, so a draw from it depends on every
+draw made before it, including those of the channel, AXI, APB and descriptor
+models. Only timing is drawn from that stream: read latency, the interleave of
+beats, backpressure, descriptor gaps, the delays a test waits, and the times
+and values of the ``random_mix`` setting changes. Everything else comes from
+private xorshift streams in ``ks_tb_pkg``, seeded by a hash of the test seed
+and the fields below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Seed fields
+     - Draws
+   * - Job
+     - Tag and number of the next job the test queues
+     - Every draw the test makes between queueing the previous job and this
+       one: die, page type, codeword index, descriptor offsets, bucket,
+       payload position, codeword choice, forced planes (erased and garbage
+       planes), faults and their beat numbers
+   * - Read
+     - Tag, die, row, codeword index, page type, host or member context, and
+       read number
+     - The filler beats of a long plane, and the data, plane index and last
+       flag of an error beat or of the stray beat that a stale or wrong-plane
+       fault sends
+   * - Injected beat
+     - Tag, plane and the number of the beat among those the test injects
+     - The data of a beat that a test injects with no read behind it
+
+A host read takes its job's tag and the job's own read number (0 for the first
+read). A stripe member read takes the tag of the stripe's job and the number of
+earlier reads of its own die, row, codeword index and page type. The cell
+voltages need no stream, because they come from the hash described above. Note
+that ``$urandom(seed)`` is not used, because in Verilator it reseeds the shared
+stream.
+
+``+timing_salt=N`` discards N draws of the shared stream at time zero, which
+moves every timing draw and nothing else. With ``TIMING_CHECK=1``,
+``dv/top/run.sh`` runs each test a second time with a salt of 7919. Both runs
+write a digest of every read's request (offsets, strobes, spacing) and of every
+beat it sends, and the test fails if two reads of the same job, die, page and
+read number asked for the same request and carry other data, if no read could
+be compared, if the salted run took as many cycles as the first, or if
+either run fails. ``REUSE_BUILD=1`` runs from the last build of the folder.
+
 The scoreboard holds the escalation rule of the specification. For each job it
 replays the rule over the reads that the channel returned, decoding each with
 the bit-exact hard and soft reference decoders, and checks every flash request
@@ -117,7 +164,7 @@ unless noted.
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
-     - Jobs on dies with noise of 8 DAC steps and states shifted by 4, a hard decoder limited to two iterations, retry entries 7 to 10 steps from the optimum and a valley step of 2, so the valley lies two steps from the first read. Every job must complete OK within 12 reads of its own, at least three quarters by soft decode. Jobs of a key held past a tracker update make a history read at the offsets of a finished job of their key. Prints the largest read count
+     - Jobs on dies with noise of 8 DAC steps and states shifted by 4, a hard decoder limited to two iterations, retry entries 7 to 10 steps from the optimum and a valley step of 2, so the valley lies two steps from the first read. Every job must finish within 12 reads of its own whatever its status, counted both in its completion and in its flash requests, and every job must complete OK, at least three quarters by soft decode. Jobs of a key held past a tracker update make a history read at the offsets of a finished job of their key. Prints each job's completion and the largest read count. It runs on seed 141, and as ``recovery_bound_2`` and ``recovery_bound_3`` on seeds 241 and 341
    * - ``rec_steps``
      - Retry, history, valley and soft decode each succeed for some jobs, and a later job of a key reads first at the tracker's offsets and completes OK at the first read
    * - ``valley_edges``
@@ -135,7 +182,7 @@ unless noted.
    * - ``soft_interleave``
      - Soft reads of one-, two- and three-beat planes (profiles ``z32_n8``, ``z32_n16`` and ``z32``) interleaved beat by beat at full channel rate, every soft decode matched bit for bit
    * - ``soft_rate``
-     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` it measures 0.924 (9,120 soft-plane beats taken in 9,867 offered cycles, with a hard read sending beats in 0.842 of them)
+     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` it measures 0.941 (9,120 soft-plane beats taken in 9,687 offered cycles, with a hard read sending beats in 0.888 of them)
    * - ``rec_stats``
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``

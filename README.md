@@ -100,12 +100,12 @@ release. Targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.21 GB/s at 3.06 iterations | `make test` (top-level `throughput`, which fails below 3.0 iterations) |
+| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.36 GB/s at 3.10 iterations | `make test` (top-level `throughput`, which fails below 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` (another seed) | `make test`, `make soft-speed` |
-| Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on the client build; on the enterprise build one job of 20 ends UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`) |
+| Largest read count of a job that needs every step but stripe rebuild | at most 12 | 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`) |
-| Soft-plane input rate with hard reads interleaved (hard beats beside 0.842 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.924 | `make test` (top-level `soft_rate`) |
+| Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941 | `make test` (top-level `soft_rate`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 99.04% of branches; client 99.50%, 98.91%; 47 named cover points hit | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
@@ -215,7 +215,7 @@ found by a probe or a review, with its reason.
 - The top-level `soft_rate` test of the previous release measured soft reads
   overlapping each other, because its hard jobs had all ended before the
   first soft read. With hard jobs kept in flight it measured 0.820 on the
-  previous soft-bit assembler, and it passes at 0.924 with the held
+  previous soft-bit assembler, and it passes at 0.941 with the held
   write-back. A soft read can still wait behind steady first-read traffic
   when its class reserve is below three slots (the reset reserve is eight).
 - The linked enterprise run and the gate-level check predate the soft-bit
@@ -225,15 +225,23 @@ found by a probe or a review, with its reason.
 - The soft-bit assembler still waits on a bank of the held write-back, so a
   traffic pattern that keeps a beat's reads on those banks would lower the
   soft-plane rate. No test probes such a pattern.
-- The top-level `recovery_bound` test fails on the enterprise build and is
-  listed in `dv/top/known_failing.txt`. Job 0x0005 (seed 141) ends
-  UNCORRECTABLE after 10 reads, because its soft decode stops at 20
-  iterations. The reference model predicts the same result from the same read
-  data, so the design and the model agree. The test's read noise is drawn
-  from the simulation's one random stream in channel order, so the timing of
-  the soft-bit assembler's held write-back changed this job's noise, and the
-  frame does not converge. It passed before that change. The test needs noise
-  drawn per job, independent of the design's timing.
+- The top-level `recovery_bound` test passes on both builds on seed 141, but
+  its outcome still depends on timing. The cell voltages never came from the
+  shared random stream, so what changed this test was the order in which the
+  held jobs of one tracker key finish and look up the tracker. A held job's
+  history read takes the offsets of the seed job or of a held job that has
+  already finished, and the specification leaves that order to timing. With
+  other timing draws (`+timing_salt=7919`) job 0x0005 reads at 0x02 instead of
+  0x04 and ends UNCORRECTABLE after 10 reads, its soft decode stopping at 20
+  iterations. The reference model predicts the same completion.
+- `recovery_bound_2` (seed 241) and `recovery_bound_3` (seed 341) fail on both
+  builds and are listed in `dv/top/known_failing.txt`. On seed 241 the seed
+  job 0x0001 ends UNCORRECTABLE after 10 reads, so most held jobs find no
+  tracker entry and make no history read. On seed 341 jobs 0x0009 and 0x0013
+  end UNCORRECTABLE after 10 reads. Each soft decode stops at 20 iterations,
+  the reference model predicts the same completions, and every job stays
+  within 12 reads. At the test's noise of 8 DAC steps some frames are beyond
+  the soft decoder.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N. The figures hold at N = 11, the
