@@ -245,6 +245,17 @@ found by a probe or a review, with its reason.
   the reference model predicts the same completions, and every job stays
   within 12 reads. At the test's noise of 8 DAC steps some frames are beyond
   the soft decoder.
+- A probe ran 42 top-level tests on 115 seeds other than their fixed ones
+  (523 runs on both builds, with the reference model at N = 11) and found no
+  data corruption, hang or lost completion. Twelve runs failed on test
+  assumptions while every completion matched the reference model. The
+  directed tests `rec_flash_errors`, `soft_settings`, `soft_interleave`,
+  `rec_steps` and `valley_edges` expect particular jobs to reach the soft read
+  or a given valley walk, and on other seeds such a job can decode at an
+  earlier step. `reset_mid` resets only once more than two reads are in flight
+  after five completions, which some seeds never reach (enterprise seeds 3001,
+  3014 and 3015), so it stops at its watchdog with every job complete. These
+  tests hold on their fixed seeds.
 - The hard throughput margin is small. With the die noise raised so that
   frames average 3.22 iterations, the `throughput` test measured 8.98 GB/s.
 - The soft decoder's accuracy depends on N. The figures hold at N = 11, the
