@@ -374,6 +374,10 @@ module ks_soft_dec
   logic  edge_valid;
   logic  edge_ready;
   edge_t edge_head;
+  // Only the word address of the next head is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  edge_t edge_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ks_soft_dec_seq u_seq (
       .clk_i       (clk_i),
@@ -393,7 +397,8 @@ module ks_soft_dec
       .rdata_i     (list_rdata),
       .edge_valid_o(edge_valid),
       .edge_ready_i(edge_ready),
-      .edge_o      (edge_head)
+      .edge_o      (edge_head),
+      .edge_next_o (edge_next)
   );
 
   // Phase one, edge FIFO and phase two
@@ -528,6 +533,7 @@ module ks_soft_dec
 
   logic unload_re;
   logic [AppAddrW-1:0] unload_raddr;
+  logic [AppAddrW-1:0] unload_next_raddr;
   logic [AppAddrW-1:0] unload_hard_raddr;
 
   ks_soft_dec_unload #(
@@ -546,6 +552,7 @@ module ks_soft_dec
       .pay_done_o  (pay_done),
       .re_o        (unload_re),
       .app_raddr_o (unload_raddr),
+      .next_raddr_o(unload_next_raddr),
       .app_rdata_i (app_rdata),
       .hard_raddr_o(unload_hard_raddr),
       .hard_rdata_i(decision_rdata),
@@ -568,23 +575,29 @@ module ks_soft_dec
   // The write address reaches every APP and decision macro, so it is
   // registered here from the addresses a cycle ahead and drives the macros
   // with no gate after the flop. The write-back reads the hard-read bits a
-  // cycle ahead of its APP write at the same address.
+  // cycle ahead of its APP write at the same address. The APP read address
+  // is registered in the same way, from the unload address or the edge
+  // queue head of the next cycle.
 
   logic unload_phase;
+  logic unload_next_phase;
   logic app_we;
   logic [AppAddrW-1:0] app_waddr_q;
   logic [LANES-1:0][AppW-1:0] app_wdata;
   logic app_re;
-  logic [AppAddrW-1:0] app_raddr;
+  logic [AppAddrW-1:0] read_next_raddr;
+  logic [AppAddrW-1:0] app_raddr_q;
 
   assign unload_phase = state_q == StUnload;
+  assign unload_next_phase = pay_start || (unload_phase && !pay_done);
   assign app_we = load_app_we || write_app_we;
   assign app_wdata = load_app_wdata | write_app_wdata;
   assign app_re = unload_phase ? unload_re : read_app_re;
-  assign app_raddr = unload_phase ? unload_raddr : read_app_raddr;
+  assign read_next_raddr = {edge_next.col[ColAddrW-1:0], edge_next.word[WordW-1:0]};
 
   always_ff @(posedge clk_i) begin
     app_waddr_q <= load_app_next_waddr | write_hard_raddr;
+    app_raddr_q <= unload_next_phase ? unload_next_raddr : read_next_raddr;
   end
 
   ks_ram_1r1w #(
@@ -597,7 +610,7 @@ module ks_soft_dec
       .waddr_i(app_waddr_q),
       .wdata_i(app_wdata),
       .re_i   (app_re),
-      .raddr_i(app_raddr),
+      .raddr_i(app_raddr_q),
       .rdata_o(app_rdata)
   );
 
@@ -686,6 +699,13 @@ module ks_soft_dec
   `KS_ASSERT(hard_read_idle_zero_a, !write_hard_re |-> write_hard_raddr == '0)
   `KS_ASSERT(load_waddr_match_a, load_app_we |-> app_waddr_q == load_app_waddr)
   `KS_ASSERT(write_waddr_match_a, write_app_we |-> app_waddr_q == write_app_waddr)
+
+  // The registered read address is the one each reader asks for
+  `KS_ASSERT(unload_read_phase_a, unload_re |-> unload_phase)
+  `KS_ASSERT(unload_raddr_match_a, unload_re |-> app_raddr_q == unload_raddr)
+  `KS_ASSERT(read_raddr_match_a, read_app_re && !unload_phase |-> app_raddr_q == read_app_raddr)
+  `KS_ASSERT(unload_phase_ahead_a, unload_next_phase |=> unload_phase)
+  `KS_ASSERT(decode_phase_ahead_a, !unload_next_phase |=> !unload_phase)
 
   `KS_COVER(syndrome_pass_c, state_q == StSyndrome && synd_done)
   `KS_COVER(early_stop_c, state_q == StDrain && flush_q && fifo_count != '0)

@@ -28,14 +28,16 @@ module ks_soft_dec_seq
     output logic        [CircAddrW-1:0] raddr_o,
     input  circ_entry_t                 rdata_i,
 
-    // Edge stream to phase one
+    // Edge stream to phase one, with the head of the next cycle
     output logic  edge_valid_o,
     input  logic  edge_ready_i,
-    output edge_t edge_o
+    output edge_t edge_o,
+    output edge_t edge_next_o
 );
 
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned RestCountW = $clog2(QueueDepth);
 
   logic active_q;
   logic syndrome_q;
@@ -174,26 +176,60 @@ module ks_soft_dec_seq
     push_edge.rot2 = 32'(rot2) == 32'(width_i) ? '0 : RotW'(rot2);
   end
 
-  logic queue_ready;
+  // The queue head is a register of its own, so that its next value gives
+  // phase one's APP read address a cycle ahead. It takes a pushed edge
+  // directly when nothing waits behind it, as a FIFO head would.
+  logic head_valid_q;
+  edge_t head_q;
+  edge_t head_d;
+  logic head_free;
+  logic head_bypass;
+  logic rest_valid;
+  logic rest_ready;
+  edge_t rest_head;
+  logic [RestCountW-1:0] rest_count;
+
+  assign head_free = !head_valid_q || edge_ready_i;
+  assign head_bypass = read_valid_q && head_free && !rest_valid;
+  assign head_d = !head_free ? head_q : rest_valid ? rest_head : push_edge;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= rest_valid || read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_q <= head_d;
+  end
 
   ks_fifo #(
       .WIDTH($bits(edge_t)),
-      .DEPTH(QueueDepth)
+      .DEPTH(QueueDepth - 1)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read_valid_q),
-      .in_ready_o (queue_ready),
+      .in_valid_i (read_valid_q && !head_bypass),
+      .in_ready_o (rest_ready),
       .in_data_i  (push_edge),
-      .out_valid_o(edge_valid_o),
-      .out_ready_i(edge_ready_i),
-      .out_data_o (edge_o),
-      .count_o    (queue_count)
+      .out_valid_o(rest_valid),
+      .out_ready_i(head_free),
+      .out_data_o (rest_head),
+      .count_o    (rest_count)
   );
+
+  assign queue_count = QueueCountW'(rest_count) + QueueCountW'(head_valid_q);
+  assign edge_valid_o = head_valid_q;
+  assign edge_o = head_q;
+  assign edge_next_o = head_d;
 
   assign busy_o = active_q || read_valid_q || queue_count != '0;
 
-  `KS_ASSERT(push_room_a, read_valid_q |-> queue_ready)
+  `KS_ASSERT(push_room_a, read_valid_q && !head_bypass |-> rest_ready)
+  `KS_ASSERT(rest_behind_head_a, rest_valid |-> head_valid_q)
+  `KS_ASSERT(queue_bound_a, 32'(queue_count) <= QueueDepth)
   `KS_ASSERT(start_idle_a, start_i |-> !active_q)
   `KS_ASSERT(degree_nonzero_a, active_q |-> row_degree_i[row_q] != '0)
   `KS_ASSERT(rot_range_a, read_valid_q |-> 32'(push_edge.rot) < 32'(width_i))

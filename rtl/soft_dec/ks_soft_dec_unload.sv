@@ -29,6 +29,7 @@ module ks_soft_dec_unload
     // Two words a cycle: one from the APP, the next from the decision copy
     output logic                          re_o,
     output logic [AppAddrW-1:0]           app_raddr_o,
+    output logic [AppAddrW-1:0]           next_raddr_o,
     input  logic [   LANES-1:0][AppW-1:0] app_rdata_i,
     output logic [AppAddrW-1:0]           hard_raddr_o,
     input  logic [   LANES-1:0]           hard_rdata_i,
@@ -49,7 +50,9 @@ module ks_soft_dec_unload
   // of one column
 
   logic paying_q;
+  logic [BlockColW-1:0] col_d;
   logic [BlockColW-1:0] col_q;
+  logic [1:0] word_d;
   logic [1:0] word_q;
   logic [BlockColW-1:0] cols_q;
   logic [ZUnitsW-1:0] fill_q;
@@ -86,6 +89,23 @@ module ks_soft_dec_unload
   // The step that completes a chunk reserves room for the beats it fills
   assign read = paying_q && (!chunk_end || credits_q >= need);
 
+  // Step the read address, which the decoder also takes a cycle ahead
+  always_comb begin
+    col_d  = col_q;
+    word_d = word_q;
+    if (pay_start_i) begin
+      col_d  = '0;
+      word_d = '0;
+    end else if (read) begin
+      if (!chunk_end) begin
+        word_d = word_q + 2'd2;
+      end else begin
+        word_d = '0;
+        col_d  = col_q + (single && two ? BlockColW'(2) : BlockColW'(1));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       paying_q <= 1'b0;
@@ -95,18 +115,14 @@ module ks_soft_dec_unload
       fill_q <= '0;
       credits_q <= OutCountW'(OutDepth);
     end else begin
+      col_q  <= col_d;
+      word_q <= word_d;
       if (pay_start_i) begin
         paying_q <= 1'b1;
-        col_q <= '0;
-        word_q <= '0;
-        cols_q <= kb_i;
-        fill_q <= '0;
+        cols_q   <= kb_i;
+        fill_q   <= '0;
       end else if (read) begin
-        if (!chunk_end) begin
-          word_q <= word_q + 2'd2;
-        end else begin
-          word_q <= '0;
-          col_q  <= col_q + (single && two ? BlockColW'(2) : BlockColW'(1));
+        if (chunk_end) begin
           if (col_last) begin
             paying_q <= 1'b0;
           end
@@ -128,6 +144,7 @@ module ks_soft_dec_unload
 
   assign re_o = read;
   assign app_raddr_o = {col_q[ColAddrW-1:0], word_q[WordW-1:0]};
+  assign next_raddr_o = {col_d[ColAddrW-1:0], word_d[WordW-1:0]};
   assign hard_raddr_o = single ? {col_q[ColAddrW-1:0] + 1'b1, WordW'(0)} :
       {col_q[ColAddrW-1:0], word_q[WordW-1:0] + 1'b1};
 
