@@ -1353,6 +1353,10 @@ The decoding rule below is exact. All values are two's complement integers.
   normalization, the index of e1, P and the edge's stored sign of Q, so the
   storage holds exactly the values above.
 
+The saturation at 511 never acts. A channel value is at most 16 in magnitude
+and a bit has at most 12 check messages, so ``|A(n)|`` is at most
+4 x 16 + 12 x 31 = 436 and ``|Q(e)|`` at most 436 + 31 = 467.
+
 Stopping is exact. For every check row the decoder takes the parity of the
 hard decisions of its bits as phase one reads them. An iteration is clean when
 every such parity is even and no hard decision changes at any phase-two write

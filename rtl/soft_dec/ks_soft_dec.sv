@@ -700,6 +700,17 @@ module ks_soft_dec
   `KS_ASSERT(load_waddr_match_a, load_app_we |-> app_waddr_q == load_app_waddr)
   `KS_ASSERT(write_waddr_match_a, write_app_we |-> app_waddr_q == write_app_waddr)
 
+  // Every APP write of the frame's lanes stays within its bound
+  logic [LANES-1:0][AppW-1:0] app_magnitude;
+  logic [LANES-1:0] app_within;
+
+  for (genvar p = 0; p < LANES; p++) begin : g_app_within
+    assign app_magnitude[p] = app_wdata[p][AppW-1] ? ~app_wdata[p] + 1'b1 : app_wdata[p];
+    assign app_within[p] = !lane_mask_q[p] || 32'(app_magnitude[p]) <= AppBound;
+  end
+
+  `KS_ASSERT(app_bound_a, app_we |-> &app_within)
+
   // The registered read address is the one each reader asks for
   `KS_ASSERT(unload_read_phase_a, unload_re |-> unload_phase)
   `KS_ASSERT(unload_raddr_match_a, unload_re |-> app_raddr_q == unload_raddr)

@@ -24,8 +24,12 @@ package ks_soft_dec_pkg;
   // Channel values enter the APP times four
   localparam int unsigned ChanShift = 2;
 
-  // APP sums saturate at plus and minus this, leaving the most negative code unused
-  localparam logic signed [AppW:0] AppMax = (1 << (AppW - 1)) - 1;
+  // Bounds of |A| and |Q|: a channel value of 16 times four plus a message of
+  // 31 from each of at most MaxRows block rows, and Q one message more. They
+  // fit AppW bits, so the sums need no saturation.
+  localparam int unsigned MsgMax = (1 << (MsgW - 1)) - 1;
+  localparam int unsigned AppBound = ((1 << (LlrW - 1)) << ChanShift) + MaxRows * MsgMax;
+  localparam int unsigned QBound = AppBound + MsgMax;
 
   // Per-lane check storage: normalized minima, index of min1, sign product
   typedef struct packed {

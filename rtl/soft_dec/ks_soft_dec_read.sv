@@ -306,29 +306,28 @@ module ks_soft_dec_read
     end
   end
 
-  // Stage 3: Q = sat(A - R_old, 511), its magnitude clipped to 63 and the hard decision
+  // Stage 3: Q = A - R_old, its magnitude clipped to 63 and the hard decision
 
+  logic [LANES-1:0][AppW:0] diff;
+  logic [LANES-1:0][AppW:0] abs_diff;
   logic [LANES-1:0][AppW-1:0] q_value_q;
   logic [LANES-1:0][AbsW-1:0] q_abs_q;
   logic [LANES-1:0] hard_q;
   logic [LANES-1:0] hard2_q;
 
+  always_comb begin
+    for (int j = 0; j < LANES; j++) begin
+      logic [AppW:0] neg_diff;
+      diff[j] = (AppW + 1)'(signed'(rotated[j])) - (AppW + 1)'(signed'(old3_q[j]));
+      neg_diff = (AppW + 1)'(signed'(old3_q[j])) - (AppW + 1)'(signed'(rotated[j]));
+      abs_diff[j] = diff[j][AppW] ? neg_diff : diff[j];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < LANES; j++) begin
-      logic signed [AppW:0] diff;
-      logic signed [AppW:0] neg_diff;
-      logic [AppW:0] abs_diff;
-      diff = (AppW + 1)'(signed'(rotated[j])) - (AppW + 1)'(signed'(old3_q[j]));
-      neg_diff = (AppW + 1)'(signed'(old3_q[j])) - (AppW + 1)'(signed'(rotated[j]));
-      abs_diff = diff[AppW] ? neg_diff : diff;
-      q_abs_q[j] <= abs_diff > (AppW + 1)'(AbsMax) ? AbsMax : AbsW'(abs_diff);
-      if (diff > AppMax) begin
-        q_value_q[j] <= AppW'(AppMax);
-      end else if (diff < -AppMax) begin
-        q_value_q[j] <= AppW'(-AppMax);
-      end else begin
-        q_value_q[j] <= AppW'(diff);
-      end
+      q_abs_q[j] <= abs_diff[j] > (AppW + 1)'(AbsMax) ? AbsMax : AbsW'(abs_diff[j]);
+      q_value_q[j] <= AppW'(diff[j]);
       hard_q[j] <= rotated[j][AppW-1];
     end
     hard2_q <= stage_q[3].pair ? rotated2 : '0;
@@ -518,6 +517,16 @@ module ks_soft_dec_read
   `KS_ASSERT(start_idle_a, start_i |-> !busy_o && credits_q == CreditW'(FIFO_DEPTH))
   `KS_ASSERT(synd_weight_bound_a, 32'(synd_weight_q) <= MaxRows * MaxZ)
   `KS_ASSERT_INIT(g_split_check, MaxSplit <= 4)
+  `KS_ASSERT_INIT(g_q_bound_check, QBound < (1 << (AppW - 1)))
+
+  // Q stays within its bound in every lane of the frame
+  logic [LANES-1:0] q_within;
+
+  for (genvar j = 0; j < LANES; j++) begin : g_q_within
+    assign q_within[j] = !lane_mask_i[j] || 32'(abs_diff[j]) <= QBound;
+  end
+
+  `KS_ASSERT(q_bound_a, valid_q[3] |-> &q_within)
 
   // Stall cases
   `KS_COVER(hazard_stall_c, edge_valid_i && !flush_i && head_decode && hazard)

@@ -145,8 +145,8 @@ module ks_soft_dec_write
 
   assign fifo_pop_o = pop;
 
-  // Stage 1: R_new from the row minima and A = sat(Q + R_new, 511), with the
-  // lanes whose hard decision flips
+  // Stage 1: R_new from the row minima and A = Q + R_new, with the lanes whose
+  // hard decision flips
 
   logic [3:1] valid_q;
   update_t [3:1] update_q;
@@ -173,23 +173,11 @@ module ks_soft_dec_write
     for (int j = 0; j < LANES; j++) begin
       logic [MagW-1:0] magnitude;
       logic negative;
-      logic signed [AppW:0] plus;
-      logic signed [AppW:0] minus;
-      logic signed [AppW:0] sum;
       logic [AppW-1:0] result;
       magnitude = head_update.index == active_check_q[j].index ?
           active_check_q[j].min2 : active_check_q[j].min1;
       negative = active_check_q[j].sign ^ head_value[j][AppW-1];
-      plus = (AppW + 1)'(signed'(head_value[j])) + (AppW + 1)'(magnitude);
-      minus = (AppW + 1)'(signed'(head_value[j])) - (AppW + 1)'(magnitude);
-      sum = negative ? minus : plus;
-      if (sum > AppMax) begin
-        result = AppW'(AppMax);
-      end else if (sum < -AppMax) begin
-        result = AppW'(-AppMax);
-      end else begin
-        result = AppW'(sum);
-      end
+      result = negative ? head_value[j] - AppW'(magnitude) : head_value[j] + AppW'(magnitude);
       app1_q[j] <= result;
       sign1_q[j] <= head_value[j][AppW-1];
       changed1_q[j] <= (result[AppW-1] ^ head_hard[j]) && lane_mask_i[j];
