@@ -151,6 +151,23 @@ module ks_fifo #(
     assign arrive = in_flight_q || bypass;
     assign arrive_data = in_flight_q ? ram_rdata : in_data_i;
 
+    // Drive the RAM addresses from copies of the pointers without reset. A
+    // pointer that reaches every macro of a wide FIFO is too slow to step
+    // itself within the cycle.
+    logic [PtrWidth-1:0] write_ptr_next;
+    logic [PtrWidth-1:0] read_ptr_next;
+    logic [PtrWidth-1:0] ram_waddr_q;
+    logic [PtrWidth-1:0] ram_raddr_q;
+
+    assign write_ptr_next = !ram_write ? write_ptr_q : write_ptr_q == LastSlot ? '0 :
+        write_ptr_q + 1'b1;
+    assign read_ptr_next = !ram_read ? read_ptr_q : read_ptr_q == LastSlot ? '0 : read_ptr_q + 1'b1;
+
+    always_ff @(posedge clk_i) begin
+      ram_waddr_q <= write_ptr_next;
+      ram_raddr_q <= read_ptr_next;
+    end
+
     ks_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(RamDepth)
@@ -158,10 +175,10 @@ module ks_fifo #(
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .we_i   (ram_write),
-        .waddr_i(write_ptr_q),
+        .waddr_i(ram_waddr_q),
         .wdata_i(in_data_i),
         .re_i   (ram_read),
-        .raddr_i(read_ptr_q),
+        .raddr_i(ram_raddr_q),
         .rdata_o(ram_rdata)
     );
 
@@ -181,12 +198,8 @@ module ks_fifo #(
           skid_valid_q <= 1'b1;
         end
         in_flight_q <= ram_read;
-        if (ram_write) begin
-          write_ptr_q <= write_ptr_q == LastSlot ? '0 : write_ptr_q + 1'b1;
-        end
-        if (ram_read) begin
-          read_ptr_q <= read_ptr_q == LastSlot ? '0 : read_ptr_q + 1'b1;
-        end
+        write_ptr_q <= write_ptr_next;
+        read_ptr_q  <= read_ptr_next;
         ram_count_q <= ram_count_q + RamCountWidth'(ram_write) - RamCountWidth'(ram_read);
       end
     end
@@ -206,6 +219,8 @@ module ks_fifo #(
     end
 
     `KS_ASSERT(ram_count_bound_a, 32'(ram_count_q) <= RamDepth)
+    `KS_ASSERT(ram_waddr_copy_a, ram_write |-> ram_waddr_q == write_ptr_q)
+    `KS_ASSERT(ram_raddr_copy_a, ram_read |-> ram_raddr_q == read_ptr_q)
     `KS_ASSERT(skid_implies_head_a, skid_valid_q |-> head_valid_q)
     `KS_ASSERT(skid_no_overwrite_a, arrive && !head_free |-> !skid_valid_q)
     `KS_ASSERT(fill_matches_a, 32'(count_q) == 32'(ram_count_q) + 32'(pending))
