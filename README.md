@@ -126,7 +126,7 @@ parasitics:
 | Unit (enterprise) | Cells | Macros | Worst slack | Make target |
 |---|---|---|---|---|
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
-| Soft decoder | 327,758 | 215 | +6.6 ps | `make syn-soft-dec` |
+| Soft decoder | 317,298 | 215 | +787.0 ps | `make syn-soft-dec` |
 | Staging with the soft-bit assembler | 252,184 | 183 | +954.0 ps | `make syn-staging` |
 | Recovery | 105,416 | 65 | +419.3 ps | `make syn-recovery` |
 | Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
@@ -142,10 +142,13 @@ parasitics:
 The linked enterprise run times every path between the top, the three hard
 decoders, the soft decoder, staging and recovery in one OpenSTA run. Its
 worst path is the soft decoder's APP read address (+6.6 ps), and every
-endpoint whose worst path crosses a unit boundary has at least +852.2 ps. Its
-top, hard decoder, staging and recovery netlists predate the tracker's key
-select and the stripe change of this release, and the client row predates the
-stripe change. The commit of each row is in `syn/README.md`.
+endpoint whose worst path crosses a unit boundary has at least +852.2 ps. It
+was linked from a soft decoder netlist taken before the registered read
+address, and its top, hard decoder, staging and recovery netlists predate the
+tracker's key select and the stripe change of this release. The client row
+predates the stripe change. The soft decoder row is the only one taken after
+the edge FIFO change that drives each RAM FIFO's macro addresses from copies
+of its pointers. The commit of each row is in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, details in `syn/pnr/README.md`):
@@ -166,11 +169,6 @@ gives the cell counts of the reduced rows before layout.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The soft decoder meets 2.353 ns after synthesis by only +6.6 ps
-  (`make syn-soft-dec`). Its worst path is the read address of the APP
-  macros, where one gate after the select between the unload and phase-one
-  read addresses drives 60 macro pins. Registering the read address, as was
-  done for the write address, would remove it.
 - The soft decoder's idle-zero assertions (`load_idle_zero_a`,
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
@@ -202,9 +200,11 @@ found by a probe or a review, with its reason.
 - The enterprise build is timed whole only as linked unit netlists, so no
   logic is optimized across unit boundaries. The linked run
   (`make syn-ent-link`) uses a top synthesized before the tracker's key select
-  and the stripe change, and `make synth` was not run end to end. Every
-  synthesis figure is before placement, where no net to many macro pins is
-  buffered.
+  and the stripe change and a soft decoder synthesized before its registered
+  read address, and `make synth` was not run end to end. Only the soft
+  decoder was synthesized after the RAM FIFO's macro addresses moved to
+  pointer copies, which every RAM FIFO of the design takes. Every synthesis
+  figure is before placement, where no net to many macro pins is buffered.
 - Recovery's decision has +419.3 ps before placement. Its worst paths start
   at the recovery settings and job ports, which carry a 30% input budget.
 - The threshold tracker chooses its port grant a cycle ahead to keep its
@@ -255,10 +255,6 @@ found by a probe or a review, with its reason.
   because the stripe unit is always ready. Thirteen uncovered places have no
   test and are listed as gaps in the test plan. The hard decoder's arms that
   end in a return are excluded, because Verilator never counts them.
-- The soft decoder's APP saturation at plus and minus 511 cannot act on frame
-  data, because the APP of a bit is at most 436 in magnitude (4 x 16 + 12 x
-  31). Its comparators are dead logic for frame data, and line coverage counts
-  their arms as hit all the same.
 - The soft reference model takes its APP limit from the design's `AppW`
   instead of the specification's 511, so a wrong `AppW` would move both.
 - The clip of |Q| at 63 changes a soft decoder result only below N = 8, and

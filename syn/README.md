@@ -103,6 +103,8 @@ repeated in the latest round.
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses and FIFO RAM addresses from registers, no APP saturation | `make syn-soft-dec` | e67eef4 | 317,298 | 215 | +787.0 | 55,790 |
+| `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses from registers, no APP saturation | `make syn-soft-dec` | b9eb23f | 316,931 | 215 | +131.7 | 55,774 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
@@ -145,12 +147,28 @@ write-port select (`app_waddr` in `ks_soft_dec`, load or decode writer by
 the 8-bit APP the same nets drive 54 macros (16 APP columns instead of 20), and
 that decoder met timing. With the select replaced by an OR of the two writers,
 it still failed at -62.1 ps on the same 462 pins. The write address now comes
-straight from a register (b8a3fad), and the first soft decoder row is the run
-after that change, taken on e256425. Its worst path is the read address of the
-APP macros (+6.6 ps), which has the same shape: one AO21x1 after the select
-between the unload and phase-one read addresses drives 60 macro pins (300 fF,
-1.9 ns). Driving the read address from a register in the same way would take
-that gate off the path.
+straight from a register (b8a3fad), and the run after that change, taken on
+e256425, met timing by +6.6 ps. Its worst path was the read address of the APP
+macros, which had the same shape: one AO21x1 after the select between the
+unload and phase-one read addresses drove 60 macro pins (300 fF, 1.9 ns).
+
+The read address now comes from a register too (9792cfa). The register is
+loaded from the unload address and the edge queue head of the next cycle, and
+the sequencer keeps that head in a register of its own so that its next value
+is known. The decoder runs cycle for cycle as before, and `make soft-speed`
+still gives 1,239.5 cycles per iteration. The APP saturation at 511 was dropped
+in the same round (b9eb23f), because the APP of a bit cannot exceed 436 in
+magnitude. Assertions check both the registered address and the bound. The run
+on b9eb23f met timing by +131.7 ps. Its two worst paths were the pointers of the
+160-entry edge FIFO, whose RAM spans 46 macros. Each pointer bit drove 48 pins
+through one inverter (231 fF, 1.5 ns) and the pointer's own increment hung off
+that net. The RAM FIFO now drives its macro addresses from copies of the
+pointers without reset (e67eef4), and the first soft decoder row is the run
+after that change. Its worst path is the unload address through the read-enable
+select to the row enables of the APP macros (+787.0 ps), and the next are the
+check storage write enable (+990.6 ps) and the edge FIFO's flush into its row
+register (+1,097.3 ps). The FIFO change reaches every RAM FIFO of the design,
+but only the soft decoder was synthesized again.
 
 The linked enterprise run holds the top (113,794 cells), three hard decoders,
 the soft decoder, staging and recovery, and times every path between them. Its
@@ -163,7 +181,9 @@ soft decoder is the profile list address into its `fakeram7_2048x39` macro in
 the top (+552.3 ps). Every endpoint whose worst path crosses a unit boundary
 has at least +852.2 ps, because the ten worst start and end pairs all lie
 inside one unit. The second row is the same link with the soft decoder of
-d137a4c, whose 462 write-address pins are its only failing endpoints.
+d137a4c, whose 462 write-address pins are its only failing endpoints. The
+linked run has not been repeated with the soft decoder of e67eef4, and its
+other units' netlists predate the FIFO change of that commit.
 
 Wall-clock times in this round were 72 minutes for the hard decoder, 29 to
 31 minutes for the soft decoder, 34 minutes for staging, 25 minutes for
