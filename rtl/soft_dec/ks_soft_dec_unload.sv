@@ -121,13 +121,11 @@ module ks_soft_dec_unload
         paying_q <= 1'b1;
         cols_q   <= kb_i;
         fill_q   <= '0;
-      end else if (read) begin
-        if (chunk_end) begin
-          if (col_last) begin
-            paying_q <= 1'b0;
-          end
-          fill_q <= fill_rest;
+      end else if (read && chunk_end) begin
+        if (col_last) begin
+          paying_q <= 1'b0;
         end
+        fill_q <= fill_rest;
       end
       credits_q <= credits_q - (read && chunk_end ? need : '0) + OutCountW'(out_pop);
     end
