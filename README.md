@@ -10,6 +10,10 @@ block through a history read, a retry table, a valley search, a soft read with
 a layered min-sum soft decoder and, for a codeword in an XOR stripe, a rebuild
 from the other members.
 
+This is release 1.0 of both builds, and its `VERSION` register reads 1.0
+(0x00010000). Every feature below is built and runs at the top level of both
+builds. What was not run or not met is in the known-issues list at the end.
+
 ```
  descriptors --> intake / context table --> recovery sequencer <--> threshold tracker
                    |  ^ member jobs           ^    |    |  \
@@ -43,8 +47,9 @@ from the other members.
 - Gradient-descent bit-flipping hard decoders with two frame sets each, so load
   and unload overlap decoding.
 - A layered normalized min-sum soft decoder with 6-bit messages, a 10-bit APP
-  that takes the channel values times four, compressed check storage, sub-circulant passes when Z exceeds the lanes, an
-  APP hazard scoreboard and exact stopping.
+  that takes the channel values times four, compressed check storage,
+  sub-circulant passes when Z exceeds the lanes, an APP hazard scoreboard and
+  exact stopping.
 - Recovery escalation per context: tracker offsets, history read, retry table,
   valley search scored by syndrome weight or ones balance, soft read and soft
   decode, under a read budget of at most 12 reads, with per-die round-robin
@@ -96,7 +101,8 @@ write the generated profiles and codewords in `dv/tests/cases/` again.
 ## Measured results
 
 Each figure comes from the make target named beside it, on the RTL of this
-release. Targets are the requirements' figures.
+release. Targets are the requirements' figures. The first four rows are the
+requirements' four targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
