@@ -125,6 +125,12 @@ figures were taken with `SOFT_CTRL` at its reset value, N = 11, for both the RTL
 and the float model, whose best factor on the curve frames is 11 / 16
 (`doc/accuracy.rst`).
 
+`make accuracy` was not rerun for this release, because its fixed-point
+results have not changed. The soft decoder's bit-exact tests against the
+reference model pass on both builds after the removal of the APP saturation,
+which could not act, and the registered APP read address, which keeps every
+cycle of the decoder.
+
 Synthesis on ASAP7 at the slow corner (WC), timed on data pins at 2.353 ns
 (425 MHz) with OpenSTA, after synthesis only, with no placement or wire
 parasitics:
