@@ -111,12 +111,12 @@ repeated in the latest round.
 | `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | ee21157 | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
-| `ks_regs` | `make syn-regs` | 2234734 | 28,812 | 0 | +1,202.5 | 4,684 |
-| `ks_intake` | `make syn-intake` | d137a4c | 23,533 | 6 | +1,130.5 | 4,970 |
-| `ks_postdec` | `make syn-postdec` | d137a4c | 23,152 | 0 | +748.9 | 4,014 |
-| `ks_stripe` | `make syn-stripe` | 2234734 | 20,465 | 8 | +1,043.6 | 3,809 |
-| `ks_profile` | `make syn-profile` | d137a4c | 15,607 | 27 | +735.2 | 3,980 |
-| `ks_tracker` | `make syn-tracker` | bb5a067 | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
+| `ks_regs` | `make syn-regs` | 8a1eb0a | 28,812 | 0 | +1,202.5 | 4,684 |
+| `ks_intake` | `make syn-intake` | 8a1eb0a | 23,533 | 6 | +1,130.5 | 4,970 |
+| `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
+| `ks_stripe` | `make syn-stripe` | 8a1eb0a | 20,465 | 8 | +1,043.6 | 3,809 |
+| `ks_profile` | `make syn-profile` | 8a1eb0a | 15,607 | 27 | +735.2 | 3,980 |
+| `ks_tracker` | `make syn-tracker` | 8a1eb0a | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
@@ -124,19 +124,20 @@ repeated in the latest round.
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
-Every row marked with a commit was run in one round on a heavily loaded
-machine, at most two units at a time. The hard decoder, staging, intake,
-post-decode, profile, register and 10-bit soft decoder rows came out identical
-to their earlier runs. Recovery grew by 219 cells and lost
-17.5 ps against its earlier run, which predates its current RTL. The tracker
-row was taken after the tracker picked its key by the registered port grant
-(main at 67d0caa). On d137a4c the tracker failed by 105.5 ps on one endpoint,
-from `up_valid_i` through the port select of the set index into `b_set_q` and
-the read address of its 32 macros. The stripe and register rows were taken
-after the stripe change of main at a015bf1, and the register RTL there is the
-same as on d137a4c. A later change of the stripe members' assertions
-(897d013) was not synthesized. The client build row was taken on bb5a067,
-before that stripe change, and it grew by 6,878 cells against its earlier run.
+The tracker, stripe, profile, post-decode, intake and register rows were
+synthesized again on 8a1eb0a, one unit at a time, and came out identical to
+their earlier runs in cells, macros and slack. The register change there
+(`SOFT_CTRL` reset value) moves no gate. On d137a4c the tracker failed by
+105.5 ps on one endpoint, from `up_valid_i` through the port select of the
+set index into `b_set_q` and the read address of its 32 macros, before it
+picked its key by the registered port grant.
+
+The other rows marked with a commit were run in one earlier round on a
+heavily loaded machine, at most two units at a time. The hard decoder,
+staging and 10-bit soft decoder rows came out identical to their earlier
+runs. Recovery grew by 219 cells and lost 17.5 ps against its earlier run,
+which predates its current RTL. The client build row was taken on bb5a067,
+before the stripe change, and it grew by 6,878 cells against its earlier run.
 
 The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
 exactly the seven low write-address pins of the 66 `fakeregfile_128x64` macros
