@@ -54,6 +54,25 @@ is the target for the standard cells.
 a minimum of 5 percent. Every output has the same maximum and minimum output
 delays. There is no timing exception.
 
+The port delays are set against a virtual clock, `clk_ports`, and not
+against `clk_i`. In the chip the clock tree is balanced across the units at
+the top level, so the registers that drive a unit's inputs and take its
+outputs see about the same clock insertion delay as the unit's own
+registers. Timed against the clock port, a unit with a long clock tree would
+see its inputs arrive far too early for hold and its outputs required far
+too early for setup, and no repair could meet both. The source latency of
+`clk_ports` is therefore the unit's own clock insertion delay: zero while
+the clock is ideal, and after clock tree synthesis the mean clock arrival at
+the unit's register clock pins.
+
+`clock_insertion.tcl` measures that mean as the flow's hook after clock
+tree synthesis (`POST_CTS_TCL`), sets the latency, and then repairs setup
+and hold and legalizes the placement. The flow's own repair in that step is
+skipped (`SKIP_CTS_REPAIR_TIMING`), because it would see the ports timed
+against an ideal clock. The latency is written to `4_cts.sdc` and carried
+through to the end. The CTS log (`logs/asap7/<unit>/base/4_1_cts.log`) shows
+the measured figure on the line that begins with `== clock insertion delay`.
+
 ## Pass criteria
 
 A unit passes when every signal net is routed, the router's final DRC report
