@@ -101,6 +101,7 @@ macros counted as cells. Layout adds buffers and tie cells to this count.
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | 105,000 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | 242,000 cells at full size |
 | `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 128,383 | 329,000 cells at full size |
+| `recovery_core_16` | `ks_recovery_core` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 17,330 | 60,549 cells at full size |
 
 The shifters, banks and pipelines keep their stage counts at these sizes,
 because the pipeline registers are set by their own parameters and not by the
