@@ -147,7 +147,7 @@ parasitics:
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` |
 | Intake | 23,533 | 6 | +1,130.5 ps | `make syn-intake` |
 | Registers | 28,812 | 0 | +1,202.5 ps | `make syn-regs` |
-| Enterprise top, decoders, staging and recovery as black boxes | 113,794 | 73 | +552.3 ps | `make syn-enterprise-bb` |
+| Enterprise top, decoders, staging and recovery as black boxes | 113,303 | 73 | +502.1 ps | `make syn-enterprise-bb` |
 | Enterprise build whole, unit netlists linked into the top | 1,772,583 | 668 | +6.6 ps | `make syn-ent-link` |
 | Client build whole | 690,718 | 279 | +427.4 ps | `make syn-client` |
 

@@ -110,7 +110,7 @@ repeated in the latest round.
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | ee21157 | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
-| `ks_recovery` | `make syn-recovery` | d137a4c | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
+| `ks_recovery` | `make syn-recovery` | 8a1eb0a | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | 8a1eb0a | 28,812 | 0 | +1,202.5 | 4,684 |
 | `ks_intake` | `make syn-intake` | 8a1eb0a | 23,533 | 6 | +1,130.5 | 4,970 |
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
@@ -118,7 +118,7 @@ repeated in the latest round.
 | `ks_profile` | `make syn-profile` | 8a1eb0a | 15,607 | 27 | +735.2 | 3,980 |
 | `ks_tracker` | `make syn-tracker` | 8a1eb0a | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | d137a4c | 113,794 | 73 | +552.3 | 20,888 |
+| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 8a1eb0a | 113,303 | 73 | +502.1 | 20,888 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | not rerun | 1,444,746 | 453 | +530.6 | 183,911 |
 | `ks_ldpc_ent` linked whole, soft decoder with its registered write address | `make syn-ent-link` | e256425, other netlists from d137a4c | 1,772,583 | 668 | +6.6 | 239,307 |
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
@@ -126,7 +126,11 @@ repeated in the latest round.
 
 The tracker, stripe, profile, post-decode, intake and register rows were
 synthesized again on 8a1eb0a, one unit at a time, and came out identical to
-their earlier runs in cells, macros and slack. The register change there
+their earlier runs in cells, macros and slack. Recovery came out identical
+on 8a1eb0a too. The enterprise top with black boxes, which now holds the
+tracker's key select and the stripe change, has 491 cells fewer than on
+d137a4c and +502.1 ps, on the same path as before (the profile list address
+into its `fakeram7_2048x39` macro). The register change there
 (`SOFT_CTRL` reset value) moves no gate. On d137a4c the tracker failed by
 105.5 ps on one endpoint, from `up_valid_i` through the port select of the
 set index into `b_set_q` and the read address of its 32 macros, before it
