@@ -5,9 +5,9 @@ stock OpenROAD flow scripts. Every unit uses the same `config.mk` and
 `constraint.sdc`, and the unit table `units.txt` gives each run its top
 module, sources, top-level parameters, core utilization and placement
 density. Units under about 40,000 cells are laid out at the enterprise
-build's sizes. The decoders, staging and recovery are laid out at reduced
-parameters that keep their pipeline depth, because at full size they would
-not route in a working session on the memory available.
+build's sizes. Recovery and the soft decoder are far larger, so the module
+that holds each one's worst synthesis paths is laid out on its own with its
+RAMs. The hard decoder and staging are not laid out.
 
 You need the OpenROAD flow scripts with `FLOW_HOME` pointing at their `flow`
 folder, and Python 3.
@@ -132,9 +132,29 @@ unit's folder and comes out a few percent above the flat count.
 - In the soft decoder the load, read and write units hold 81,617 cells of
   their own at 32 lanes.
 
-To lay these units out, you need either a larger memory and time budget or
-a layout of their sub-blocks, each with its own ports timed by
-`constraint.sdc`.
+### Sub-blocks
+
+A sub-block is laid out as a unit of its own, with its own ports timed by
+`constraint.sdc` like those of any unit. It is the module that holds the
+worst paths of its unit in `make syn-<unit>`, with the RAMs it contains.
+
+| Unit | Module | Parameters | Cells before layout | Why this module |
+|---|---|---|---|---|
+| `recovery_core_16` | `ks_recovery_core` (context table, die admission and event decision) | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 17,330 with 10 `fakeregfile_32x46` | In `make syn-recovery` the five worst paths (+419.3 to +534.1 ps) start at the recovery settings (`rec_cfg_i`) and end in this module's registers after the event decision (`ks_recovery_step`), for example `s2_entry_q` and `sreq_o` |
+
+`ks_recovery_core` has 60,549 cells and 24 macros at the enterprise sizes, so
+it is laid out at the sizes of the `recovery_16` row. Its three pipeline
+stages and the decision between them do not depend on these parameters, and
+its context table stays a RAM of macros at 20 contexts. The next worst
+recovery paths run from the job port through the codeword size into the
+job's input register in `ks_recovery` (+632.9 ps), outside this module.
+
+### Units not laid out
+
+The hard decoder and staging are not laid out. Each meets the period by more
+than 900 ps before placement (+1,187.2 ps in `make syn-hard-dec` and
++954.0 ps in `make syn-staging`), and each is several times the 40,000 cells
+that one run can take on this machine (327,928 and 252,184 cells).
 
 ## Results
 
