@@ -54,24 +54,52 @@ is the target for the standard cells.
 a minimum of 5 percent. Every output has the same maximum and minimum output
 delays. There is no timing exception.
 
-The port delays are set against a virtual clock, `clk_ports`, and not
-against `clk_i`. In the chip the clock tree is balanced across the units at
-the top level, so the registers that drive a unit's inputs and take its
-outputs see about the same clock insertion delay as the unit's own
-registers. Timed against the clock port, a unit with a long clock tree would
-see its inputs arrive far too early for hold and its outputs required far
-too early for setup, and no repair could meet both. The source latency of
-`clk_ports` is therefore the unit's own clock insertion delay: zero while
-the clock is ideal, and after clock tree synthesis the mean clock arrival at
-the unit's register clock pins.
+In the chip the clock tree is balanced across the units at the top level, so
+the registers that drive a unit's inputs and take its outputs see about the
+same clock insertion delay as the unit's own registers. Timed from the clock
+port, a unit with a long clock tree would see its inputs arrive far too early
+for hold and its outputs required far too early for setup, and no repair
+could meet both. The port delays therefore count from the unit's own clock
+insertion delay once the tree is built.
 
-`clock_insertion.tcl` measures that mean as the flow's hook after clock
-tree synthesis (`POST_CTS_TCL`), sets the latency, and then repairs setup
-and hold and legalizes the placement. The flow's own repair in that step is
-skipped (`SKIP_CTS_REPAIR_TIMING`), because it would see the ports timed
-against an ideal clock. The latency is written to `4_cts.sdc` and carried
-through to the end. The CTS log (`logs/asap7/<unit>/base/4_1_cts.log`) shows
-the measured figure on the line that begins with `== clock insertion delay`.
+While the clock is ideal, before clock tree synthesis, the delays count from
+the clock edge. After clock tree synthesis, `clock_insertion.tcl` (the flow's
+`POST_CTS_TCL` hook) measures the mean clock arrival at the unit's register
+clock pins at WC, picks the register whose clock pin is nearest that mean,
+and sets every port delay again with `-reference_pin` at that pin. The port
+clock then follows the tree at each corner and with the parasitics of each
+later stage. The hook then repairs setup and hold and legalizes the
+placement. The flow's own repair in that step is skipped
+(`SKIP_CTS_REPAIR_TIMING`), because it would see the ports timed from an
+ideal clock. The CTS log (`logs/asap7/<unit>/base/4_1_cts.log`) gives the
+measured mean on the line that begins with `== clock insertion delay`, and
+the reference register on the line after it. The flow's `4_cts_final.rpt` is
+written before the hook runs, so its port paths still count from the clock
+edge. `report.py` fails a unit whose final constraints (`6_final.sdc`) hold a
+port delay that does not count from the reference pin.
+
+An earlier form of this rule set one fixed source latency, measured at WC
+with placement parasitics, on a virtual port clock. That latency held at BC
+too, where the tree is about a third shorter, so outputs needed hold buffers
+against a clock that arrives later than any real one. The first profile run
+with it was stopped in global route with -239.9 ps of hold on
+`llr_rsp_o[23]`, and the tracker run with it was stopped in detailed
+routing.
+
+### Measured insertion delay
+
+These are the mean clock arrivals at the register clock pins after clock
+tree synthesis, with placement parasitics. The WC figures and ranges come
+from the hook's line in the CTS log. The BC means were read from the same
+database with OpenSTA (the minimum arrival of each pin, which is its BC
+arrival). The tracker and profile figures are from the runs with the earlier
+rule, whose clock tree is built before the hook and so does not depend on
+it.
+
+| Unit | Register clock pins | Mean at WC (ps) | Range at WC (ps) | Mean at BC (ps) |
+|---|---|---|---|---|
+| `tracker` | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
+| `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 
 ## Pass criteria
 
