@@ -102,7 +102,7 @@ repeated in the latest round.
 
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
-| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | d137a4c | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 8a1eb0a | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses and FIFO RAM addresses from registers, no APP saturation | `make syn-soft-dec` | e67eef4 | 317,298 | 215 | +787.0 | 55,790 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses from registers, no APP saturation | `make syn-soft-dec` | b9eb23f | 316,931 | 215 | +131.7 | 55,774 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
@@ -126,8 +126,8 @@ repeated in the latest round.
 
 The tracker, stripe, profile, post-decode, intake and register rows were
 synthesized again on 8a1eb0a, one unit at a time, and came out identical to
-their earlier runs in cells, macros and slack. Recovery came out identical
-on 8a1eb0a too. The enterprise top with black boxes, which now holds the
+their earlier runs in cells, macros and slack. Recovery and the hard decoder came
+out identical on 8a1eb0a too. The enterprise top with black boxes, which now holds the
 tracker's key select and the stripe change, has 491 cells fewer than on
 d137a4c and +502.1 ps, on the same path as before (the profile list address
 into its `fakeram7_2048x39` macro). The register change there
