@@ -124,17 +124,17 @@ repeated in the latest round.
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
-The tracker, stripe, profile, post-decode, intake and register rows were
-synthesized again on 8a1eb0a, one unit at a time, and came out identical to
-their earlier runs in cells, macros and slack. Recovery and the hard decoder came
-out identical on 8a1eb0a too. The enterprise top with black boxes, which now holds the
-tracker's key select and the stripe change, has 491 cells fewer than on
-d137a4c and +502.1 ps, on the same path as before (the profile list address
-into its `fakeram7_2048x39` macro). The register change there
-(`SOFT_CTRL` reset value) moves no gate. On d137a4c the tracker failed by
-105.5 ps on one endpoint, from `up_valid_i` through the port select of the
-set index into `b_set_q` and the read address of its 32 macros, before it
-picked its key by the registered port grant.
+The tracker, stripe, profile, post-decode, intake, register, recovery and
+hard decoder rows were synthesized again on 8a1eb0a, one unit at a time, and
+came out identical to their earlier runs in cells, macros and slack. The
+register change there (`SOFT_CTRL` reset value) moves no gate. On d137a4c the
+tracker failed by 105.5 ps on one endpoint, from `up_valid_i` through the
+port select of the set index into `b_set_q` and the read address of its 32
+macros, before it picked its key by the registered port grant. The
+enterprise top with black boxes, which now holds the tracker's key select and
+the stripe change, has 491 cells fewer than on d137a4c and +502.1 ps, on the
+same path as before (the profile list address into its `fakeram7_2048x39`
+macro).
 
 The other rows marked with a commit were run in one earlier round on a
 heavily loaded machine, at most two units at a time. The hard decoder,
