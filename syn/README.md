@@ -137,11 +137,10 @@ same path as before (the profile list address into its `fakeram7_2048x39`
 macro).
 
 The other rows marked with a commit were run in one earlier round on a
-heavily loaded machine, at most two units at a time. The hard decoder,
-staging and 10-bit soft decoder rows came out identical to their earlier
-runs. Recovery grew by 219 cells and lost 17.5 ps against its earlier run,
-which predates its current RTL. The client build row was taken on bb5a067,
-before the stripe change, and it grew by 6,878 cells against its earlier run.
+heavily loaded machine, at most two units at a time. The staging and 10-bit
+soft decoder rows came out identical to their earlier runs. The client build
+row was taken on bb5a067, before the stripe change, and it grew by 6,878
+cells against its earlier run.
 
 The 10-bit soft decoder first failed at -131.3 ps on 462 endpoints, which are
 exactly the seven low write-address pins of the 66 `fakeregfile_128x64` macros
