@@ -108,7 +108,7 @@ repeated in the latest round.
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
-| `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | ee21157 | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
+| `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | 4a3ba3b | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | 8a1eb0a | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | 8a1eb0a | 28,812 | 0 | +1,202.5 | 4,684 |
@@ -134,11 +134,13 @@ macros, before it picked its key by the registered port grant. The
 enterprise top with black boxes, which now holds the tracker's key select and
 the stripe change, has 491 cells fewer than on d137a4c and +502.1 ps, on the
 same path as before (the profile list address into its `fakeram7_2048x39`
-macro).
+macro). Staging was synthesized again on 4a3ba3b, after the assertion that
+decoder reads never meet a pending soft-bit write-back, and came out
+identical to its run on ee21157.
 
 The other rows marked with a commit were run in one earlier round on a
-heavily loaded machine, at most two units at a time. The staging and 10-bit
-soft decoder rows came out identical to their earlier runs. The client build
+heavily loaded machine, at most two units at a time. The 10-bit soft decoder
+rows came out identical to their earlier runs. The client build
 row was taken on bb5a067, before the stripe change, and it grew by 6,878
 cells against its earlier run.
 
