@@ -94,12 +94,14 @@ from the hook's line in the CTS log. The BC means were read from the same
 database with OpenSTA (the minimum arrival of each pin, which is its BC
 arrival). The tracker and profile figures are from the runs with the earlier
 rule, whose clock tree is built before the hook and so does not depend on
-it.
+it. The post-decode figures are from its run with the reference register
+(`u_cpl.u_queue.g_flops.ring_q[1][80]`).
 
 | Unit | Register clock pins | Mean at WC (ps) | Range at WC (ps) | Mean at BC (ps) |
 |---|---|---|---|---|
 | `tracker` | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
 | `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
+| `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
 
 ## Pass criteria
 
