@@ -121,12 +121,12 @@ macros counted as cells. Layout adds buffers and tie cells to this count.
 
 | Unit | Top | Parameters | Cells before layout | Reason |
 |---|---|---|---|---|
-| `tracker` | `ks_tracker` | enterprise | not counted | |
+| `tracker` | `ks_tracker` | enterprise | 7,790 | |
 | `profile` | `ks_profile` | enterprise | 15,607 | |
-| `stripe` | `ks_stripe` | enterprise | not counted | |
+| `stripe` | `ks_stripe` | enterprise | 20,465 | |
 | `postdec` | `ks_postdec` | enterprise | 23,152 | |
 | `intake` | `ks_intake` | enterprise | 23,533 | |
-| `regs` | `ks_regs` | enterprise | not counted | |
+| `regs` | `ks_regs` | enterprise | 28,812 | |
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | 328,000 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | 105,000 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | 242,000 cells at full size |
