@@ -188,9 +188,11 @@ that one run can take on this machine (327,928 and 252,184 cells).
 
 ## Results
 
-The tracker and intake pass. They were laid out with the table's settings,
-and their figures come from `make pnr-report` (intake from commit `d137a4c`) after parasitic
-extraction of the routed block. Slack is in ps.
+No unit has yet passed with the port rule above. The tracker and intake
+passed in an earlier round, in which every port delay counted from the clock
+edge. Their figures come from `make pnr-report` after parasitic extraction of
+the routed block (intake from commit `d137a4c`), and the tracker row predates
+the tracker's key select of this release. Slack is in ps.
 
 | Unit | Cells | Macros | Area (um2) | Die (um2) | Routed nets | Router DRC | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -201,50 +203,44 @@ Cells count every logic, buffer and tie cell, without fill and tap cells.
 The worst setup path of the tracker runs from `b_set_q` through the
 forwarding compare in front of the line read-modify-write into the write
 data of the line memory, which fans out to eight rows of macros across a
-die that the macros make mostly empty.
+die that the macros make mostly empty. That tracker run took 28 minutes from
+RTL to global route and 109 minutes in detailed routing, and its router
+peaked at 10.1 GB. The intake run took 3 hours 7 minutes.
 
-The tracker took 28 minutes from RTL to global route and 109 minutes in
-detailed routing (5,304 violations after the first iteration, none after
-the last), on three threads of a machine whose load stayed near 25 for most
-of the run. The router peaked at 10.1 GB.
+### Runs of this release
 
-The profile and postdec units were laid out from commit `d137a4c`, whose
-RTL for these units is still current. Neither reached the result script. Their figures below come from the flow's global route report
-(`reports/asap7/<unit>/base/5_global_route.rpt`), which times the block with
-global route parasitics after the last repair, so they are estimates and
-not a pass. `make pnr-report` lists these units as errors, because their
-`ks_results.rpt` is missing.
+These runs use the RTL of this release for their unit. A run that has not
+reached the result script has no `ks_results.rpt`, so `make pnr-report`
+lists it as an error. Its figures below come from the flow's global route
+report (`reports/asap7/<unit>/base/5_global_route.rpt`), which times the
+block with global route parasitics after the last repair, so they are
+estimates and not a pass.
 
-| Unit | Cells before layout | Macros | Step reached | Worst setup slack | Worst hold slack | Router DRC |
-|---|---|---|---|---|---|---|
-| `profile` | 15,607 | 27 | detailed route, 10 percent of the first iteration | -6.97 (WC, TNS -10.02) | -276.78 (WC) | not reached |
-| `postdec` | 23,152 | 0 | detailed route, pin access | +570.60 (WC) | +25.16 (WC) | not reached |
+| Unit | Port rule | Commit | Step reached | Setup WNS after global route | Hold WNS after global route |
+|---|---|---|---|---|---|
+| `profile`, first attempt | fixed latency | `cd800ac` | stopped in global route | not reported | -239.9 (BC, `llr_rsp_o[23]`, during repair) |
+| `tracker` | fixed latency | `cd800ac` | stopped in detailed routing | -166.10 (WC) | -58.23 |
+| `profile`, second attempt | reference register | `88b9eb3` | detailed routing, running | +16.17 (WC) | -10.98 (BC) |
+| `postdec` | reference register | `88b9eb3` | detailed routing, running | +460.22 (WC) | +32.96 (BC) |
 
-The profile unit misses timing on its input ports. Its 23 `fakeram7_2048x39`
-macros give a die of 455 um on a side, and the clock reaches the register
-cluster about 0.79 ns after the clock port. An input with the 5 percent
-minimum delay (118 ps) then needs about 0.7 ns of added delay to meet hold,
-and the hold buffers push inputs with the 30 percent maximum delay past
-setup. The worst hold path runs from `reg_req_i[35]` into the window state
-`win_q`, and the worst setup path from `map_req_valid_i[2]` through the hold
-buffers into the fetch unit's `arrive_beat`. One register-to-macro hold
-path into the column map RAM also fails by 15.34 ps at BC. This is not a fault of the
-RTL, so no RTL change was made. A denser floorplan should shorten the clock
-path. I/O delays that count the clock insertion delay would remove the
-conflict, but that is a change of `constraint.sdc` and has not been made.
+The tracker run with the fixed latency left its worst setup path from one
+line memory macro to another, through the forwarding logic and a chain of
+hold buffers that the repair had put on the write data of the line macros.
+The clock net to the leaf buffer of that macro has a slew of about 1 ns. The
+second profile attempt has its worst hold path at BC from a register into the
+write data of the column map macro (`u_colmap`), whose clock pin sits at the
+end of a 470 ps clock wire (1.1 ns slew). Both runs of the second form
+measured the same insertion delays as the first form, because the hook runs
+after the tree is built.
 
-The profile run took 80 minutes from RTL to global route. Its router then
-reached 10 percent of the first detailed routing iteration in 42 minutes at
-about 9 GB, so it was stopped. The postdec run reached global route in 34
-minutes with no setup or hold violation left after repair. It was stopped
-as its detailed routing started, because it could not finish in the session
-and its cores went to the intake router. The intake router reached no
-violations after about two hours of detailed routing (5,863 after the first
-iteration), and the whole intake run took 3 hours 7 minutes. The
-machine load stayed
-between 14 and 18 throughout.
+The second profile attempt reached global route in 63 minutes and postdec in
+40 minutes. They run in `runs2` under the lead's copy of `88b9eb3`. The
+stripe, tracker, register and `recovery_core_16` layouts wait, in that order,
+for one of these two to end, because at most two layouts run at a time and
+each router needs about 10 GB.
 
-The stripe and regs units were not run. No lane was free for the hours
-they need before the session ended, and the stripe change reached main only
-after main was merged for this run. The reduced rows were counted
-with `make pnr-count` only.
+An earlier round laid out profile and postdec with every port delay counted
+from the clock edge, and both were stopped in detailed routing. The profile
+then missed hold on its inputs by up to 276.78 ps after global route, because
+its clock reaches the registers about 0.8 ns after the clock port, which led
+to the port rule above.
