@@ -5,9 +5,10 @@ stock OpenROAD flow scripts. Every unit uses the same `config.mk` and
 `constraint.sdc`, and the unit table `units.txt` gives each run its top
 module, sources, top-level parameters, core utilization and placement
 density. Units under about 40,000 cells are laid out at the enterprise
-build's sizes. Recovery and the soft decoder are far larger, so the module
-that holds each one's worst synthesis paths is laid out on its own with its
-RAMs. The hard decoder and staging are not laid out.
+build's sizes. Recovery is far larger, so the module that holds its worst
+synthesis paths is laid out on its own with its RAMs. The soft decoder's
+worst paths lie in its top module, which no setting brings under that size,
+and the hard decoder and staging are not laid out.
 
 You need the OpenROAD flow scripts with `FLOW_HOME` pointing at their `flow`
 folder, and Python 3.
@@ -179,6 +180,18 @@ its context table stays a RAM of macros at 20 contexts. The next worst
 recovery paths run from the job port through the codeword size into the
 job's input register in `ks_recovery` (+632.9 ps), outside this module.
 
+No sub-block of the soft decoder is laid out. In `make syn-soft-dec` on
+e67eef4, whose soft decoder RTL is the one merged into this release, the
+three worst paths run between the decoder's modules: from the unload unit's
+column register (`u_unload.col_q`) through the read-enable select of
+`ks_soft_dec` into the row enables of the APP macros (+787.0 ps), from the
+write unit's check write enable into the check RAM of the read unit
+(+990.6 ps), and from `flush_q` into the row register of the edge FIFO
+(+1,097.3 ps). The module that holds them is `ks_soft_dec` itself, with its
+APP, decision and hard-decision RAMs and the edge FIFO, and its smallest row
+(`soft_dec_32`, 32 lanes and Z up to 64) has 128,383 cells. The unload or
+read unit on its own would hold only one end of each path.
+
 ### Units not laid out
 
 The hard decoder and staging are not laid out. Each meets the period by more
@@ -234,7 +247,7 @@ measured the same insertion delays as the first form, because the hook runs
 after the tree is built.
 
 The second profile attempt reached global route in 63 minutes and postdec in
-40 minutes. They run in `runs2` under the lead's copy of `88b9eb3`. The
+40 minutes. The
 stripe, tracker, register and `recovery_core_16` layouts wait, in that order,
 for one of these two to end, because at most two layouts run at a time and
 each router needs about 10 GB.
