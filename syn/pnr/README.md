@@ -189,7 +189,8 @@ write unit's check write enable into the check RAM of the read unit
 (+990.6 ps), and from `flush_q` into the row register of the edge FIFO
 (+1,097.3 ps). The module that holds them is `ks_soft_dec` itself, with its
 APP, decision and hard-decision RAMs and the edge FIFO, and its smallest row
-(`soft_dec_32`, 32 lanes and Z up to 64) has 128,383 cells. The unload or
+(`soft_dec_32`, 32 lanes and Z up to 64) had 128,383 cells when it was
+counted, before this release's soft decoder changes. The unload or
 read unit on its own would hold only one end of each path.
 
 ### Units not laid out
