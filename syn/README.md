@@ -138,6 +138,11 @@ macro). Staging was synthesized again on 4a3ba3b, after the assertion that
 decoder reads never meet a pending soft-bit write-back, and came out
 identical to its run on ee21157.
 
+The stripe, intake, recovery, staging and enterprise top rows predate the
+RAM FIFO change of e67eef4, which reaches the RAM FIFOs of those units. The
+tracker, profile, post-decode, register and hard decoder units hold no RAM
+FIFO, so their rows stand for the RTL of this release.
+
 The other rows marked with a commit were run in one earlier round on a
 heavily loaded machine, at most two units at a time. The 10-bit soft decoder
 rows came out identical to their earlier runs. The client build
