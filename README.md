@@ -157,24 +157,31 @@ worst path is the soft decoder's APP read address (+6.6 ps), and every
 endpoint whose worst path crosses a unit boundary has at least +852.2 ps. It
 was linked from a soft decoder netlist taken before the registered read
 address, and its top, hard decoder, staging and recovery netlists predate the
-tracker's key select and the stripe change of this release. The client row
+tracker's key select and the stripe change of this release. The enterprise
+top with black boxes was synthesized again with those changes, but it has not
+been linked again. The client row
 predates the stripe change. The soft decoder row is the only one taken after
 the edge FIFO change that drives each RAM FIFO's macro addresses from copies
 of its pointers. The commit of each row is in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
-(`make pnr`, details in `syn/pnr/README.md`):
+(`make pnr`, details in `syn/pnr/README.md`). The passing rows come from an
+earlier round in which every port delay counted from the clock edge. The
+runs of this release time the ports from a register at the unit's mean clock
+insertion delay, and their figures so far are global-route estimates:
 
 | Unit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|
-| Tracker, full size | 12,416 | 14,355 of 14,355 | 0 | +32.8 / +670.5 ps | +104.2 / +37.0 ps | pass |
-| Intake, full size | 26,207 | 26,536 of 26,536 | 0 | +810.6 / +1,127.4 ps | +60.8 / +3.6 ps | pass |
-| Profile, full size | 15,607 before layout | not routed | not reached | -6.97 ps WC after global route | -276.78 ps WC after global route | not finished, misses timing on input ports |
-| Post-decode, full size | 23,152 before layout | not routed | not reached | +570.60 ps WC after global route | +25.16 ps WC after global route | not finished |
+| Tracker, full size, earlier RTL | 12,416 | 14,355 of 14,355 | 0 | +32.8 / +670.5 ps | +104.2 / +37.0 ps | pass, ports from the clock edge |
+| Intake, full size | 26,207 | 26,536 of 26,536 | 0 | +810.6 / +1,127.4 ps | +60.8 / +3.6 ps | pass, ports from the clock edge |
+| Profile, full size | 15,607 before layout | not yet routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | detailed routing, running |
+| Post-decode, full size | 23,152 before layout | not yet routed | not reached | +460.22 ps WC after global route | +32.96 ps BC after global route | detailed routing, running |
 
-The tracker row predates the tracker's key select of this release. Stripe,
-registers and the reduced rows have not been laid out. `make pnr-count`
-gives the cell counts of the reduced rows before layout.
+Stripe, the tracker on this release's RTL, the registers and recovery's event
+pipeline (`ks_recovery_core` at 20 contexts, 17,330 cells) wait for a free
+layout slot. The soft decoder has no sub-block that holds its worst paths
+under 40,000 cells, and the hard decoder and staging, each with more than
+900 ps to spare before placement, are not laid out.
 
 ## Known issues
 
@@ -185,24 +192,25 @@ found by a probe or a review, with its reason.
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
   frame loads, so a shorter reset could only fire the assertions.
-- Layout (`make pnr`) has passed on the tracker and intake only. Profile and
-  post-decode were stopped in detailed routing because they could not finish
-  in the session, so their figures are global-route estimates. Stripe and the
-  registers were not run. A unit of about 25,000 cells took three hours on
-  this machine under load, and its router peaked near 9 GB.
-- The profile unit misses timing on its input ports after global route (hold
-  -276.78 ps, setup -6.97 ps at WC). Its 23 `fakeram7_2048x39` macros give a
-  die 455 um on a side, where the clock reaches the registers about 0.79 ns
-  after the clock port, so inputs with the 5% minimum delay cannot meet hold
-  without pushing inputs with the 30% maximum delay past setup. Port delays
-  that count the clock insertion delay, or a denser floorplan, would remove
-  the conflict; neither was tried.
-- None of the reduced hard decoder, recovery, staging or soft decoder rows
-  comes under 40,000 cells at any setting of its parameters (54,502, 86,625,
-  94,211 and 128,383 cells, `make pnr-count`). Logic sized by the 256-bit
-  staging beat, control, and flop arrays that are macros at full size keep
-  them there, so they have not been laid out. Laying out their sub-blocks
-  separately is the way left.
+- No unit has passed layout (`make pnr`) with this release's port rule yet.
+  Profile and post-decode were still in detailed routing when this was
+  written, and stripe, the tracker, the registers and recovery's event
+  pipeline had not started, because at most two layouts run at a time and
+  each router needs about 10 GB. The tracker and intake passes are from an
+  earlier round with every port delay counted from the clock edge.
+- A first form of the port rule, one source latency measured at WC, did not
+  follow the shorter clock tree at BC. It left profile with -239.9 ps of hold
+  at BC on an output in global route, so that run and the tracker run with it
+  were stopped. The profile's second attempt, with the delays counted from a
+  reference register, still has -10.98 ps of hold at BC after global route,
+  from a register into the column map macro at the end of a 470 ps clock
+  wire.
+- The soft decoder is not laid out in any form. Its worst paths after
+  synthesis cross from its unload and write units into RAMs and the edge FIFO
+  of its top module, which has 128,383 cells at its smallest setting, and the
+  hard decoder and staging are not laid out because each has more than
+  900 ps to spare before placement. Recovery is laid out only as its event
+  pipeline at 20 contexts, because that module is 60,549 cells at full size.
 - The gate-level check runs on a reduced build, because the client build's
   684,000 cells are too many to simulate at gate level in a working session.
   Only the `clean` test runs on the netlist, in Verilator with each cell
