@@ -193,10 +193,9 @@ found by a probe or a review, with its reason.
   because the zeroed data flops have no reset. Nothing is written before a
   frame loads, so a shorter reset could only fire the assertions.
 - No unit has passed layout (`make pnr`) with this release's port rule yet.
-  Profile and post-decode were still in detailed routing when this was
-  written, and stripe, the tracker, the registers and recovery's event
-  pipeline had not started, because at most two layouts run at a time and
-  each router needs about 10 GB. The tracker and intake passes are from an
+  Profile and post-decode are in detailed routing, and stripe, the tracker,
+  the registers and recovery's event pipeline have not started, because at
+  most two layouts run at a time and each router needs about 10 GB. The tracker and intake passes are from an
   earlier round with every port delay counted from the clock edge.
 - A first form of the port rule, one source latency measured at WC, did not
   follow the shorter clock tree at BC. It left profile with -239.9 ps of hold
@@ -209,7 +208,7 @@ found by a probe or a review, with its reason.
   synthesis cross from its unload and write units into RAMs and the edge FIFO
   of its top module, which has 128,383 cells at its smallest setting, and the
   hard decoder and staging are not laid out because each has more than
-  900 ps to spare before placement. Recovery is laid out only as its event
+  900 ps to spare before placement. Recovery's layout covers only its event
   pipeline at 20 contexts, because that module is 60,549 cells at full size.
 - The gate-level check runs on a reduced build, because the client build's
   684,000 cells are too many to simulate at gate level in a working session.
