@@ -181,7 +181,8 @@ recovery paths run from the job port through the codeword size into the
 job's input register in `ks_recovery` (+632.9 ps), outside this module.
 
 No sub-block of the soft decoder is laid out. In `make syn-soft-dec` on
-e67eef4, whose soft decoder RTL is the one merged into this release, the
+e67eef4, whose soft decoder differs from this release's only in a change of
+the unload unit's fill step (59c68a0) that was not synthesized, the
 three worst paths run between the decoder's modules: from the unload unit's
 column register (`u_unload.col_q`) through the read-enable select of
 `ks_soft_dec` into the row enables of the APP macros (+787.0 ps), from the
