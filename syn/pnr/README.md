@@ -249,7 +249,9 @@ measured the same insertion delays as the first form, because the hook runs
 after the tree is built.
 
 The second profile attempt reached global route in 63 minutes and postdec in
-40 minutes. The
+40 minutes. The postdec router left 5,939 violations after its first
+iteration, which took about 45 minutes at up to 7.6 GB, and the profile
+router passed 9.5 GB early in its first iteration. The
 stripe, tracker, register and `recovery_core_16` layouts wait, in that order,
 for one of these two to end, because at most two layouts run at a time and
 each router needs about 10 GB.
