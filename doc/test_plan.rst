@@ -329,6 +329,12 @@ coverage``. The exclusions are of four kinds:
 - In the enterprise build only, the soft decoder lines for three and four
   sub-circulant passes, which 128 lanes and Z up to 256 never need.
 
+The soft decoder unload's step to the next word of a chunk is reached only
+with three or more sub-circulant passes, so no enterprise frame takes it. It
+is not excluded, because it now sits in an ``always_comb`` block that
+Verilator evaluates before the first reset, from random initial state, and
+counts as hit there.
+
 Coverage results
 ----------------
 
