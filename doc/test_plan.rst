@@ -339,9 +339,9 @@ Coverage results
 ----------------
 
 The figures below come from the ``make test`` and ``make coverage`` of a
-clean-clone ``.ci/run`` of this release (217 data files, 5,847 checks passed,
-the enterprise ``recovery_bound`` test known failing). Each top-level test is
-limited to 900 s of CPU time, so a loaded machine no longer cuts a run short.
+clean-clone ``.ci/run`` of this release (5,848 checks passed, no test failing
+outside ``dv/top/known_failing.txt``). Each top-level test is limited to 900 s
+of CPU time, so a loaded machine does not cut a run short.
 
 .. list-table::
    :header-rows: 1
@@ -352,13 +352,13 @@ limited to 900 s of CPU time, so a loaded machine no longer cuts a run short.
      - Excluded lines
      - Excluded branches
    * - Enterprise
-     - 4,563 of 4,581 (99.61 %)
-     - 1,547 of 1,562 (99.04 %)
-     - 77
-     - 14
+     - 4,574 of 4,592 (99.61 %)
+     - 1,557 of 1,573 (98.98 %)
+     - 75
+     - 13
    * - Client
-     - 4,562 of 4,585 (99.50 %)
-     - 1,546 of 1,563 (98.91 %)
+     - 4,571 of 4,594 (99.50 %)
+     - 1,556 of 1,573 (98.92 %)
      - 73
      - 13
 

@@ -112,7 +112,7 @@ requirements' four targets.
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941 | `make test` (top-level `soft_rate`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 99.04% of branches; client 99.50%, 98.91%; 47 named cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 98.98% of branches; client 99.50%, 98.92%; 47 named cover points hit | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 509,630 cells) | leaves reset from X with every control output known, and passes one top-level test | reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
