@@ -191,7 +191,10 @@ found by a probe or a review, with its reason.
 - The soft decoder's idle-zero assertions (`load_idle_zero_a`,
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
-  frame loads, so a shorter reset could only fire the assertions.
+  frame loads, so a shorter reset could only fire the assertions. The RAM
+  FIFOs' macro address copies have no reset either and take their pointers'
+  values at the first clock edge in reset, which the reset synchronizer
+  inside the top always gives.
 - No unit has passed layout (`make pnr`) with this release's port rule yet.
   Profile and post-decode are in detailed routing, and stripe, the tracker,
   the registers and recovery's event pipeline have not started, because at
@@ -293,10 +296,6 @@ found by a probe or a review, with its reason.
   because the stripe unit is always ready. Thirteen uncovered places have no
   test and are listed as gaps in the test plan. The hard decoder's arms that
   end in a return are excluded, because Verilator never counts them.
-- The soft reference model keeps the specification's figures as its own
-  constants. The soft decoder testbench compares the design's APP, message,
-  channel value, soft index and normalization factor widths, profile limits,
-  channel scale and |Q| clip with them before reset and stops on a mismatch.
 - The clip of |Q| at 63 changes a soft decoder result only below N = 8, and
   seldom there. Only the soft decoder test `clip` sees it, on six frames at
   N = 6 that the generator searched for.
