@@ -174,8 +174,8 @@ insertion delay, and their figures so far are global-route estimates:
 |---|---|---|---|---|---|---|
 | Tracker, full size, earlier RTL | 12,416 | 14,355 of 14,355 | 0 | +32.8 / +670.5 ps | +104.2 / +37.0 ps | pass, ports from the clock edge |
 | Intake, full size | 26,207 | 26,536 of 26,536 | 0 | +810.6 / +1,127.4 ps | +60.8 / +3.6 ps | pass, ports from the clock edge |
-| Profile, full size | 15,607 before layout | not yet routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | detailed routing, running |
-| Post-decode, full size | 23,152 before layout | not yet routed | not reached | +460.22 ps WC after global route | +32.96 ps BC after global route | detailed routing, running |
+| Profile, full size | 15,607 before layout | not yet routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
+| Post-decode, full size | 23,152 before layout | not yet routed | not reached | +460.22 ps WC after global route | +32.96 ps BC after global route | stopped in detailed routing |
 
 Stripe, the tracker on this release's RTL, the registers and recovery's event
 pipeline (`ks_recovery_core` at 20 contexts, 17,330 cells) wait for a free
@@ -195,10 +195,12 @@ found by a probe or a review, with its reason.
   FIFOs' macro address copies have no reset either and take their pointers'
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
-- No unit has passed layout (`make pnr`) with this release's port rule yet.
-  Profile and post-decode are in detailed routing, and stripe, the tracker,
-  the registers and recovery's event pipeline have not started, because at
-  most two layouts run at a time and each router needs about 10 GB. The tracker and intake passes are from an
+- No unit has passed layout (`make pnr`) with this release's port rule.
+  Profile and post-decode were stopped in detailed routing (post-decode with
+  5,939 violations after its first iteration) because neither could finish in
+  the session, and stripe, the tracker, the registers and recovery's event
+  pipeline were not started, because at most two layouts run at a time and
+  each router needs about 10 GB. The tracker and intake passes are from an
   earlier round with every port delay counted from the clock edge.
 - A first form of the port rule, one source latency measured at WC, did not
   follow the shorter clock tree at BC. It left profile with -239.9 ps of hold

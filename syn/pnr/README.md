@@ -235,8 +235,8 @@ estimates and not a pass.
 |---|---|---|---|---|---|
 | `profile`, first attempt | fixed latency | `cd800ac` | stopped in global route | not reported | -239.9 (BC, `llr_rsp_o[23]`, during repair) |
 | `tracker` | fixed latency | `cd800ac` | stopped in detailed routing | -166.10 (WC) | -58.23 |
-| `profile`, second attempt | reference register | `88b9eb3` | detailed routing, running | +16.17 (WC) | -10.98 (BC) |
-| `postdec` | reference register | `88b9eb3` | detailed routing, running | +460.22 (WC) | +32.96 (BC) |
+| `profile`, second attempt | reference register | `88b9eb3` | stopped in the first iteration of detailed routing | +16.17 (WC) | -10.98 (BC) |
+| `postdec` | reference register | `88b9eb3` | stopped in the second iteration of detailed routing | +460.22 (WC) | +32.96 (BC) |
 
 The tracker run with the fixed latency left its worst setup path from one
 line memory macro to another, through the forwarding logic and a chain of
@@ -251,10 +251,12 @@ after the tree is built.
 The second profile attempt reached global route in 63 minutes and postdec in
 40 minutes. The postdec router left 5,939 violations after its first
 iteration, which took about 45 minutes at up to 7.6 GB, and the profile
-router passed 9.5 GB early in its first iteration. The
-stripe, tracker, register and `recovery_core_16` layouts wait, in that order,
-for one of these two to end, because at most two layouts run at a time and
-each router needs about 10 GB.
+router passed 9.5 GB early in its first iteration. Both runs were stopped at
+the end of the session, after about 50 minutes of detailed routing, when the
+two routers (9.8 and 7.9 GB) and the gate-level synthesis had left less than
+1 GB of memory free, and neither could have finished in the time left. The
+stripe, tracker, register and `recovery_core_16` layouts were not started,
+because at most two layouts run at a time and each router needs about 10 GB.
 
 An earlier round laid out profile and postdec with every port delay counted
 from the clock edge, and both were stopped in detailed routing. The profile
