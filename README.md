@@ -140,12 +140,12 @@ parasitics:
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
 | Soft decoder | 317,298 | 215 | +787.0 ps | `make syn-soft-dec` |
 | Staging with the soft-bit assembler | 252,184 | 183 | +954.0 ps | `make syn-staging` |
-| Recovery | 105,416 | 65 | +419.3 ps | `make syn-recovery` |
+| Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery` |
 | Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
-| Stripe | 20,465 | 8 | +1,043.6 ps | `make syn-stripe` |
+| Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` |
 | Profile | 15,607 | 27 | +735.2 ps | `make syn-profile` |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` |
-| Intake | 23,533 | 6 | +1,130.5 ps | `make syn-intake` |
+| Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` |
 | Registers | 28,812 | 0 | +1,202.5 ps | `make syn-regs` |
 | Enterprise top, decoders, staging and recovery as black boxes | 113,303 | 73 | +502.1 ps | `make syn-enterprise-bb` |
 | Enterprise build whole, unit netlists linked into the top | 1,772,583 | 668 | +6.6 ps | `make syn-ent-link` |
@@ -160,9 +160,10 @@ address, and its top, hard decoder, staging and recovery netlists predate the
 tracker's key select and the stripe change of this release. The enterprise
 top with black boxes was synthesized again with those changes, but it has not
 been linked again. The client row
-predates the stripe change. The soft decoder row is the only one taken after
-the edge FIFO change that drives each RAM FIFO's macro addresses from copies
-of its pointers. The commit of each row is in `syn/README.md`.
+predates the stripe change. The soft decoder, stripe, intake and recovery rows
+were taken after the change that drives each RAM FIFO's macro addresses from
+copies of its pointers. The staging row, the enterprise top with black boxes
+and the client build predate it. The commit of each row is in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, details in `syn/pnr/README.md`). The passing rows come from an
@@ -225,11 +226,14 @@ found by a probe or a review, with its reason.
   logic is optimized across unit boundaries. The linked run
   (`make syn-ent-link`) uses a top synthesized before the tracker's key select
   and the stripe change and a soft decoder synthesized before its registered
-  read address, and `make synth` was not run end to end. Only the soft
-  decoder was synthesized after the RAM FIFO's macro addresses moved to
-  pointer copies, which every RAM FIFO of the design takes. Every synthesis
-  figure is before placement, where no net to many macro pins is buffered.
-- Recovery's decision has +419.3 ps before placement. Its worst paths start
+  read address, and `make synth` was not run end to end. Staging, the
+  enterprise top with black boxes and the client build were not synthesized
+  again after the RAM FIFO's macro addresses moved to pointer copies, which
+  every RAM FIFO of the design takes, because the session's memory went to the
+  layouts. The linked run on this release's RTL therefore has no figure, and
+  it is left for the next round. Every synthesis figure is before
+  placement, where no net to many macro pins is buffered.
+- Recovery's decision has +407.2 ps before placement. Its worst paths start
   at the recovery settings and job ports, which carry a 30% input budget.
 - The threshold tracker chooses its port grant a cycle ahead to keep its
   ready outputs registered, so a port that starts to offer while the other

@@ -110,11 +110,14 @@ repeated in the latest round.
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
 | `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | 4a3ba3b | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
-| `ks_recovery` | `make syn-recovery` | 8a1eb0a | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
+| `ks_recovery` | `make syn-recovery` | e79d039 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
+| `ks_recovery`, before the RAM FIFO change | `make syn-recovery` | 8a1eb0a | 105,416 | 65 `fakeregfile_128x64` | +419.3 | 22,373 |
 | `ks_regs` | `make syn-regs` | 8a1eb0a | 28,812 | 0 | +1,202.5 | 4,684 |
-| `ks_intake` | `make syn-intake` | 8a1eb0a | 23,533 | 6 | +1,130.5 | 4,970 |
+| `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
+| `ks_intake`, before the RAM FIFO change | `make syn-intake` | 8a1eb0a | 23,533 | 6 | +1,130.5 | 4,970 |
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
-| `ks_stripe` | `make syn-stripe` | 8a1eb0a | 20,465 | 8 | +1,043.6 | 3,809 |
+| `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
+| `ks_stripe`, before the RAM FIFO change | `make syn-stripe` | 8a1eb0a | 20,465 | 8 | +1,043.6 | 3,809 |
 | `ks_profile` | `make syn-profile` | 8a1eb0a | 15,607 | 27 | +735.2 | 3,980 |
 | `ks_tracker` | `make syn-tracker` | 8a1eb0a | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | bb5a067 | 690,718 | 279 | +427.4 | 116,209 |
@@ -123,6 +126,11 @@ repeated in the latest round.
 | `ks_ldpc_ent` linked whole, soft decoder with its registered write address | `make syn-ent-link` | e256425, other netlists from d137a4c | 1,772,583 | 668 | +6.6 | 239,307 |
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
+
+The stripe, intake and recovery rows taken on e79d039 hold the final RTL of
+this release, with the RAM FIFOs' macro addresses taken from pointer copies
+(the RTL of every unit there is the same as on d21f18a). They were run one at
+a time beside two layouts and a gate-level synthesis.
 
 The tracker, stripe, profile, post-decode, intake, register, recovery and
 hard decoder rows were synthesized again on 8a1eb0a, one unit at a time, and
