@@ -229,10 +229,10 @@ found by a probe or a review, with its reason.
   read address, and `make synth` was not run end to end. Staging, the
   enterprise top with black boxes and the client build were not synthesized
   again after the RAM FIFO's macro addresses moved to pointer copies, which
-  every RAM FIFO of the design takes, because the session's memory went to the
-  layouts. The linked run on this release's RTL therefore has no figure, and
-  it is left for the next round. Every synthesis figure is before
-  placement, where no net to many macro pins is buffered.
+  every RAM FIFO of the design takes, because the machine's memory went to
+  the layouts. The linked run therefore has no figure on this release's RTL.
+  Every synthesis figure is before placement, where no net to many macro pins
+  is buffered.
 - Recovery's decision has +407.2 ps before placement. Its worst paths start
   at the recovery settings and job ports, which carry a 30% input budget.
 - The threshold tracker chooses its port grant a cycle ahead to keep its
