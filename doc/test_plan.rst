@@ -1218,11 +1218,9 @@ missing, when a macro in the netlist has no model, or when synthesis or either
 check fails. The enterprise and client netlists themselves are not simulated,
 and no other top-level test runs at gate level.
 
-These figures were measured on this release, on two cores of a loaded machine.
-The synthesis time comes from ``dv/gate/synth.sh``, which ``make gate`` calls,
-and the Liberty step was timed with the same Yosys commands run alone. The
-rest comes from ``make gate``. The Icarus build, the Liberty step and the
-Verilator build each peak at 5 to 6 GB of memory.
+These figures come from one ``make gate`` run on this release's final RTL, on
+two cores of a loaded machine. The synthesis time is the flow's own Yosys
+time. The run took 59 minutes of work and peaked at 6.3 GB in one process.
 
 .. list-table::
    :header-rows: 1
@@ -1231,17 +1229,17 @@ Verilator build each peak at 5 to 6 GB of memory.
      - Result
      - Time
    * - Synthesis of the reduced build
-     - 502,414 cells (69,940 flops) and 184 macros
-     - 38 minutes
+     - 519,476 cells (72,185 flops) and 189 macros
+     - 33 minutes
    * - Liberty functions in place of the cells (Yosys)
-     - 1,121,404 simple gates, flops and macros
-     - 4.5 minutes
+     - 72,185 flops and 189 macros beside the cell functions
+     - 4.2 minutes
    * - Reset from X (Icarus)
      - Passed. Every control output is X before reset and known from the first checked cycle of reset on
-     - 2.7 minutes with the build
+     - 3.5 minutes with the build
    * - ``clean`` on the netlist (Verilator)
-     - Passed. 24 of 24 OK in 5,433 cycles
-     - 12.6 minutes to build, 19 seconds to run
+     - Passed. 24 of 24 OK in 5,438 cycles
+     - 15 minutes to build, 42 seconds to run
 
 With a netlist that is newer than every source, ``make gate`` took 16 minutes,
 and 2.7 minutes when the Verilator build was also up to date.

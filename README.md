@@ -109,12 +109,9 @@ release. Targets are the requirements' figures.
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 99.04% of branches; client 99.50%, 98.91%; 47 named cover points hit | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
-| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 509,630 cells) | leaves reset from X with every control output known, and passes one top-level test | reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
+| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
-The gate-level check ran on this release's RTL with the soft decoder's
-registered write address, the tracker's key select and the stripe change,
-but before the soft-bit assembler's held write-back and the stripe members'
-assertion change. The accuracy
+The accuracy
 figures were taken with `SOFT_CTRL` at its reset value, N = 11, for both the RTL
 and the float model, whose best factor on the curve frames is 11 / 16
 (`doc/accuracy.rst`).
@@ -201,9 +198,10 @@ found by a probe or a review, with its reason.
   logic is optimized across unit boundaries. The linked run
   (`make syn-ent-link`) uses a top synthesized before the tracker's key select
   and the stripe change and a soft decoder synthesized before its registered
-  read address, and `make synth` was not run end to end. Only the soft
-  decoder was synthesized after the RAM FIFO's macro addresses moved to
-  pointer copies, which every RAM FIFO of the design takes. Every synthesis
+  read address, and `make synth` was not run end to end. Of the synthesis
+  runs, only the soft decoder and the reduced build of the gate-level check
+  were synthesized after the RAM FIFO's macro addresses moved to pointer
+  copies, which every RAM FIFO of the design takes. Every synthesis
   figure is before placement, where no net to many macro pins is buffered.
 - Recovery's decision has +419.3 ps before placement. Its worst paths start
   at the recovery settings and job ports, which carry a 30% input budget.
@@ -218,8 +216,8 @@ found by a probe or a review, with its reason.
   previous soft-bit assembler, and it passes at 0.941 with the held
   write-back. A soft read can still wait behind steady first-read traffic
   when its class reserve is below three slots (the reset reserve is eight).
-- The linked enterprise run and the gate-level check predate the soft-bit
-  assembler's held write-back. A beat can now leave the assembler before its
+- The linked enterprise run predates the soft-bit assembler's held
+  write-back. A beat can now leave the assembler before its
   held write-back lands. Its read end reaches the event port no sooner than
   five cycles after the beat leaves, which is at least four cycles after the
   write. Staging asserts that no decoder read request names a slot and row
