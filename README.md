@@ -324,7 +324,12 @@ found by a probe or a review, with its reason.
   by a model that reports a wrong CRC outcome.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`); `make lint` checks the RTL separately.
-- A clean-clone run of `.ci/run` with an empty HOME passed in 33 minutes 6
-  seconds on this 8-core machine, over the 30-minute aim: `make test` took 16
-  minutes, of which the soft decoder testbench alone took 963 s, and
-  `make mutants` 12.9 minutes.
+- The last clean-clone run of `.ci/run` with an empty HOME for this release
+  passed `make lint`, `make elab` and `make test` (5,848 checks) and stopped
+  at `make coverage` on an exclusion that the soft decoder's unload change had
+  made stale. With the exclusion removed, `make coverage`, `make formal` and
+  `make mutants` passed on the same test data. A second full run had not
+  finished when this list was written. Both ran beside layouts and
+  syntheses, where the soft decoder testbench alone took 1,350 s of
+  `make test`. An earlier release's run on an idle machine took 33 minutes
+  6 seconds, over the 30-minute aim.
