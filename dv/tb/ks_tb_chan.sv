@@ -199,14 +199,14 @@ module ks_tb_chan
   // Fold a read's request and every beat it will send into one digest
   function automatic longint unsigned read_digest(flash_read r);
     longint unsigned h;
-    h = hash64({r.req.offsets, 8'(r.req.strobes), 8'(r.req.spacing), 16'(r.total)});
+    h = ks_nand_vt_pkg::mix64({r.req.offsets, 8'(r.req.strobes), 8'(r.req.spacing), 16'(r.total)});
     foreach (r.beat_data[b]) begin
-      for (int k = 0; k < BeatW / 64; k++) h = hash64(h ^ r.beat_data[b][64*k+:64]);
-      h = hash64(h ^ {r.beat_last[b], 8'(r.beat_plane[b])});
+      for (int k = 0; k < BeatW / 64; k++) h = ks_nand_vt_pkg::mix64(h ^ r.beat_data[b][64*k+:64]);
+      h = ks_nand_vt_pkg::mix64(h ^ {r.beat_last[b], 8'(r.beat_plane[b])});
     end
     if (r.fault.kind != FaultNone) begin
-      for (int k = 0; k < BeatW / 64; k++) h = hash64(h ^ r.fault_data[64*k+:64]);
-      h = hash64(h ^ {32'(r.fault.kind), 8'(r.fault_plane), r.fault_last, r.fault_error});
+      for (int k = 0; k < BeatW / 64; k++) h = ks_nand_vt_pkg::mix64(h ^ r.fault_data[64*k+:64]);
+      h = ks_nand_vt_pkg::mix64(h ^ {32'(r.fault.kind), 8'(r.fault_plane), r.fault_last, r.fault_error});
     end
     return h;
   endfunction

@@ -2,6 +2,7 @@
 
 package ks_tb_pkg;
   import ks_pkg::*;
+  import ks_nand_vt_pkg::mix64;
 
   // Test seed from +seed, the root of every private stream
   int unsigned test_seed = 1;
@@ -13,28 +14,19 @@ package ks_tb_pkg;
     StreamInject = 3
   } stream_e;
 
-  // Mix 64 bits (splitmix64 finalizer)
-  function automatic longint unsigned hash64(longint unsigned x);
-    longint unsigned z;
-    z = x + 64'h9E37_79B9_7F4A_7C15;
-    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
-    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
-    return z ^ (z >> 31);
-  endfunction
-
   // Fold the test seed, a stream kind and up to six fields into one seed
   function automatic longint unsigned seed_of(stream_e kind, longint unsigned a = 0,
                                               longint unsigned b = 0, longint unsigned c = 0,
                                               longint unsigned d = 0, longint unsigned e = 0,
                                               longint unsigned f = 0);
     longint unsigned h;
-    h = hash64({32'(kind), test_seed});
-    h = hash64(h ^ a);
-    h = hash64(h ^ b);
-    h = hash64(h ^ c);
-    h = hash64(h ^ d);
-    h = hash64(h ^ e);
-    return hash64(h ^ f);
+    h = mix64({32'(kind), test_seed});
+    h = mix64(h ^ a);
+    h = mix64(h ^ b);
+    h = mix64(h ^ c);
+    h = mix64(h ^ d);
+    h = mix64(h ^ e);
+    return mix64(h ^ f);
   endfunction
 
   // Private random stream (xorshift64*). Draws from it never move the shared $urandom stream,
