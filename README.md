@@ -135,8 +135,8 @@ parasitics:
 | Unit (enterprise) | Cells | Macros | Worst slack | Make target |
 |---|---|---|---|---|
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` |
-| Soft decoder | 317,298 | 215 | +787.0 ps | `make syn-soft-dec` |
-| Staging with the soft-bit assembler | 252,184 | 183 | +954.0 ps | `make syn-staging` |
+| Soft decoder | 316,958 | 215 | +834.7 ps | `make syn-soft-dec` |
+| Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging` |
 | Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery` |
 | Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` |
@@ -157,10 +157,10 @@ address, and its top, hard decoder, staging and recovery netlists predate the
 tracker's key select and the stripe change of this release. The enterprise
 top with black boxes was synthesized again with those changes, but it has not
 been linked again. The client row
-predates the stripe change. The soft decoder, stripe, intake and recovery rows
-were taken after the change that drives each RAM FIFO's macro addresses from
-copies of its pointers. The staging row, the enterprise top with black boxes
-and the client build predate it. The commit of each row is in `syn/README.md`.
+predates the stripe change. The soft decoder, staging, stripe, intake and
+recovery rows were taken on this release's RTL, after the change that drives
+each RAM FIFO's macro addresses from copies of its pointers. The enterprise
+top with black boxes and the client build predate it. The commit of each row is in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, details in `syn/pnr/README.md`). The passing rows come from an
@@ -223,7 +223,7 @@ found by a probe or a review, with its reason.
   logic is optimized across unit boundaries. The linked run
   (`make syn-ent-link`) uses a top synthesized before the tracker's key select
   and the stripe change and a soft decoder synthesized before its registered
-  read address, and `make synth` was not run end to end. Staging, the
+  read address, and `make synth` was not run end to end. The
   enterprise top with black boxes and the client build were not synthesized
   again after the RAM FIFO's macro addresses moved to pointer copies, which
   every RAM FIFO of the design takes, because the machine's memory went to

@@ -103,11 +103,13 @@ repeated in the latest round.
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 8a1eb0a | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_soft_dec` (128 lanes, 256 Z), final RTL of this release | `make syn-soft-dec` | e79d039 | 316,958 | 215 | +834.7 | 55,790 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses and FIFO RAM addresses from registers, no APP saturation | `make syn-soft-dec` | e67eef4 | 317,298 | 215 | +787.0 | 55,790 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, read and write addresses from registers, no APP saturation | `make syn-soft-dec` | b9eb23f | 316,931 | 215 | +131.7 | 55,774 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, write address from a register | `make syn-soft-dec` | e256425 | 327,758 | 215 | +6.6 | 55,767 |
 | `ks_soft_dec` (128 lanes, 256 Z), 10-bit APP, before the write-port change | `make syn-soft-dec` | d137a4c | 328,762 | 215 | -131.3 (462 endpoints fail) | 55,742 |
 | `ks_soft_dec` (128 lanes, 256 Z), earlier 8-bit APP | `make syn-soft-dec` | not rerun | 310,038 | 195 | +309.0 | 52,478 |
+| `ks_staging` (272 slots, with `ks_softbit`), final RTL of this release | `make syn-staging` | e79d039 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_staging` (272 slots, with `ks_softbit`), held write-back | `make syn-staging` | 4a3ba3b | 252,184 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +954.0 | 69,388 |
 | `ks_staging` (272 slots, with `ks_softbit`), before the held write-back | `make syn-staging` | d137a4c | 241,831 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +992.1 | 67,785 |
 | `ks_recovery` | `make syn-recovery` | e79d039 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
@@ -127,8 +129,8 @@ repeated in the latest round.
 | `ks_ldpc_ent` linked whole, soft decoder before its write-port change | `make syn-ent-link` | d137a4c | 1,773,587 | 668 | -131.3 (462 endpoints fail) | 239,282 |
 | `ks_ldpc_ent` linked whole, earlier 8-bit APP | `make syn-ent-link` | not rerun | 1,754,784 | 648 | +309.0 | 236,016 |
 
-The stripe, intake and recovery rows taken on e79d039 hold the final RTL of
-this release, with the RAM FIFOs' macro addresses taken from pointer copies
+The soft decoder, staging, stripe, intake and recovery rows taken on e79d039
+hold the final RTL of this release, with the RAM FIFOs' macro addresses taken from pointer copies
 (the RTL of every unit there is the same as on d21f18a). They were run one at
 a time beside two layouts and a gate-level synthesis.
 
