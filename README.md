@@ -328,8 +328,9 @@ found by a probe or a review, with its reason.
   passed `make lint`, `make elab` and `make test` (5,848 checks) and stopped
   at `make coverage` on an exclusion that the soft decoder's unload change had
   made stale. With the exclusion removed, `make coverage`, `make formal` and
-  `make mutants` passed on the same test data. A second full run had not
-  finished when this list was written. Both ran beside layouts and
-  syntheses, where the soft decoder testbench alone took 1,350 s of
-  `make test`. An earlier release's run on an idle machine took 33 minutes
+  `make mutants` passed on the same test data. A second clean-clone run with
+  the exclusion removed passed `make lint`, `make elab`, `make test`,
+  `make coverage` and `make formal`, and its `make mutants` was still running
+  when this list was written. Both ran beside layouts and syntheses, where
+  the soft decoder testbench alone took up to 1,350 s of `make test`. An earlier release's run on an idle machine took 33 minutes
   6 seconds, over the 30-minute aim.
