@@ -202,33 +202,31 @@ worst paths of its unit in `make syn-<unit>`, with the RAMs it contains.
 (the count row `recovery_core`, on 8fd6634), so it is laid out at the sizes
 of the `recovery_16` row. Its three pipeline
 stages and the decision between them do not depend on these parameters, and
-its context table stays a RAM of macros at 20 contexts. The next worst
-recovery paths run from the job port through the codeword size into the
-job's input register in `ks_recovery` (+632.9 ps), outside this module. On
-e79d039, with this release's RTL, `make syn-recovery` gives a worst slack of
-+407.2 ps, and its paths have not been listed here.
+its context table stays a RAM of macros at 20 contexts. On 63e2a54, with
+this release's RTL, `make syn-recovery` gives a worst slack of +407.2 ps, and
+its nine worst paths again start at the recovery settings (`rec_cfg_i`) and
+end in this module (`u_core.s2_entry_q`, `rel_push_o`, `fin_o`, `sreq_o` and
+others, +407.2 to +569.6 ps). The tenth runs from the job port into the
+job's input slice in `ks_recovery` (+603.6 ps), outside this module.
 
 No sub-block of the soft decoder is laid out. In `make syn-soft-dec` on
-e67eef4, whose soft decoder differs from this release's only in a change of
-the unload unit's fill step (59c68a0), the three worst paths run between the
-decoder's modules: from the unload unit's
-column register (`u_unload.col_q`) through the read-enable select of
-`ks_soft_dec` into the row enables of the APP macros (+787.0 ps), from the
-write unit's check write enable into the check RAM of the read unit
-(+990.6 ps), and from `flush_q` into the row register of the edge FIFO
-(+1,097.3 ps). The module that holds them is `ks_soft_dec` itself, with its
-APP, decision and hard-decision RAMs and the edge FIFO, and its smallest row
-(`soft_dec_32`, 32 lanes and Z up to 64) had 128,383 cells when it was
-counted on bc1e64e, before this release's soft decoder changes. The unload or
-read unit on its own would hold only one end of each path. The run on
-e79d039, with this release's soft decoder, met the period by +834.7 ps, and
-its paths have not been listed here.
+63e2a54, with this release's soft decoder, the three worst paths run between
+the decoder's modules: from the unload unit's column register
+(`u_unload.col_q`) through the read-enable select of `ks_soft_dec` into the
+row enables of the APP macros (+834.7 ps), from the write unit's check write
+enable into the check RAM of the read unit (+990.6 ps), and from `flush_q`
+into the row register of the edge FIFO (+1,078.9 ps). The module that holds
+them is `ks_soft_dec` itself, with its APP, decision and hard-decision RAMs
+and the edge FIFO, and its smallest row (`soft_dec_32`, 32 lanes and Z up to
+64) had 128,383 cells when it was counted on bc1e64e, before this release's
+soft decoder changes. The unload or read unit on its own would hold only one
+end of each path.
 
 ### Units not laid out
 
 The hard decoder and staging are not laid out. Each meets the period by more
-than 900 ps before placement (+1,187.2 ps in `make syn-hard-dec` on 8a1eb0a
-and +932.5 ps in `make syn-staging` on e79d039), and each is several times the
+than 900 ps before placement (+1,187.2 ps in `make syn-hard-dec` and +932.5 ps
+in `make syn-staging`, both on 63e2a54), and each is several times the
 40,000 cells that one run can take on this machine (327,928 and 251,422
 cells).
 
