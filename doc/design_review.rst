@@ -35,7 +35,7 @@ severity, what the design does about it and the test or run that covers it.
      - An erased page, a flash error or a discarded read is never loaded by a decoder, so its slot stays owned and the pool drains.
      - high
      - Every path that ends a read without a decoder load releases its slots.
-     - Top-level ``erased_run``
+     - Top-level ``erased_run`` (erased pages, error beats, short and long planes). It makes no discarded member read. ``stripe_reload`` stops members with reads outstanding and ends by checking that every slot is free
    * - 5
      - Reserving member contexts out of 256 leaves the host fewer than 256 jobs in flight.
      - medium
@@ -75,7 +75,7 @@ severity, what the design does about it and the test or run that covers it.
      - A read budget of 12 split as one first read, one history read, eight retries and one soft read leaves too few valley reads.
      - medium
      - The retry step stops while VALLEY_MIN + 1 reads are left.
-     - Top-level ``recovery_bound`` and ``valley_edges``
+     - Top-level ``recovery_bound`` and ``valley_edges``. On seeds 241 and 341 (``recovery_bound_2`` and ``recovery_bound_3``, listed as known failing) every job stays within 12 reads, but some end UNCORRECTABLE
    * - 13
      - A channel that forwards whole planes at NAND bus speed holds the stream for 1,292 cycles a plane and carries only 0.33 M planes a second.
      - medium
