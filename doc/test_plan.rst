@@ -164,7 +164,7 @@ unless noted.
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
-     - Jobs on dies with noise of 8 DAC steps and states shifted by 4, a hard decoder limited to two iterations, retry entries 7 to 10 steps from the optimum and a valley step of 2, so the valley lies two steps from the first read. Every job must finish within 12 reads of its own whatever its status, counted both in its completion and in its flash requests, and every job must complete OK, at least three quarters by soft decode. Jobs of a key held past a tracker update make a history read at the offsets of a finished job of their key. Prints each job's completion and the largest read count. It runs on seed 141, and as ``recovery_bound_2`` and ``recovery_bound_3`` on seeds 241 and 341
+     - Jobs on dies with noise of 8 DAC steps and states shifted by 4, a hard decoder limited to two iterations, retry entries 7 to 10 steps from the optimum and a valley step of 2, so the valley lies two steps from the first read. Every job must finish within 12 reads of its own whatever its status, counted both in its completion and in its flash requests, and every job must complete OK, at least three quarters by soft decode. Jobs of a key held past a tracker update make a history read at the offsets of a finished job of their key. Prints each job's completion and the largest read count. It runs on seed 141, and as ``recovery_bound_2`` and ``recovery_bound_3`` on seeds 241 and 341, which fail and are listed in ``dv/top/known_failing.txt``
    * - ``rec_steps``
      - Retry, history, valley and soft decode each succeed for some jobs, and a later job of a key reads first at the tracker's offsets and completes OK at the first read
    * - ``valley_edges``
@@ -182,7 +182,7 @@ unless noted.
    * - ``soft_interleave``
      - Soft reads of one-, two- and three-beat planes (profiles ``z32_n8``, ``z32_n16`` and ``z32``) interleaved beat by beat at full channel rate, every soft decode matched bit for bit
    * - ``soft_rate``
-     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` it measures 0.941 (9,120 soft-plane beats taken in 9,687 offered cycles, with a hard read sending beats in 0.888 of them)
+     - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` on 0c73486 it measured 0.941 (9,120 soft-plane beats taken in 9,687 offered cycles, with a hard read sending beats in 0.888 of them)
    * - ``rec_stats``
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
@@ -893,11 +893,12 @@ Every row below is a deliberate test bug, applied only to a copy of the tree.
 A first full run, ``MUTANT_CORES=3 make mutants`` from an empty build folder
 on a machine shared with other builds (load average 14 to 27 on 8 cores), took
 1,481 s, of which 729 s were the unmutated builds and tests. It killed 33 rows
-and reported m24 as waived. After that run m33 and m35 left the table, and a
-clean-clone run of ``.ci/run`` on 8 cores killed all 31 other rows and reported
-m24 as waived, with ``make mutants`` taking 757 s. m16 and m23 took about 350 s each to build there,
+and reported m24 as waived. m16 and m23 took about 350 s each to build there,
 because each of their faults removes a signal and the top was rebuilt on two
-cores. The run time of ``make mutants`` on 8 idle cores was not measured.
+cores. After that run m33 and m35 left the table. The clean-clone run of
+``.ci/run`` on 8fd6634, with three cores beside two layouts, killed all 31
+other rows and reported m24 as waived, with ``make mutants`` taking 788 s. The
+run time of ``make mutants`` on 8 idle cores was not measured.
 
 m24 is the only waiver. It resets the read data register to all ones instead
 of zero, so PRDATA differs only while PREADY is low, in reset and in the first
