@@ -176,12 +176,13 @@ insertion delay:
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 
-The tracker and intake also passed in an earlier round on earlier RTL, with
-every port delay counted from the clock edge (tracker +32.8 ps WC setup, intake
-+810.6 ps, both routed and DRC clean). Stripe and the registers have not been
-laid out. The soft decoder has no sub-block that holds its worst paths under
-40,000 cells, and the hard decoder and staging, each with more than 900 ps
-to spare before placement, are not laid out.
+The tracker and intake also passed in an earlier round of `make pnr`, with
+every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
+before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
+Stripe and the registers have not been laid out. The soft decoder has no
+sub-block that holds its worst paths under 40,000 cells, and the hard decoder
+and staging, each with more than 900 ps to spare before placement, are not
+laid out.
 
 ## Known issues
 
@@ -292,8 +293,13 @@ found by a probe or a review, with its reason.
   because no top-level test hits the cover point's one-cycle window and the
   stripe unit is always ready in the block. Fourteen uncovered places are
   listed as gaps in the test plan, one of them (a default arm of the intake)
-  unreachable and the others without a test. The hard decoder's arms that
-  end in a return are excluded, because Verilator never counts them.
+  unreachable and the others without a test. Four kinds of place are
+  excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
+  functions that run only at elaboration, the hard decoder's arms that end in
+  a return (Verilator never counts them), default arms of cases that name
+  every state of their enum, and in the enterprise build only the soft
+  decoder's lines for three and four sub-circulant passes, which it never
+  makes.
 - The formal proofs run at small sizes (four slots and contexts, 32 lanes,
   FIFOs of four and five entries) and take their inputs as constrained in the
   test plan. Larger sizes are checked by the same assertions in simulation.
