@@ -4,8 +4,8 @@ BUILD_DIR ?= build
 BUILDS    := ent cli
 JOBS      ?= 4
 FORMAL_JOBS ?= 4
-# Units laid out by make pnr; the reduced rows of units.txt are only counted
-PNR_UNITS ?= tracker profile stripe postdec intake regs recovery_core_16
+# Lay out the rows of syn/pnr/units.txt marked for layout, and count every row
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF && $$7 == "yes" { print $$1 }' syn/pnr/units.txt)
 PNR_COUNT_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/pnr/units.txt)
 
 VERILATOR ?= verilator

@@ -10,9 +10,12 @@ endif
 
 # Look the unit up in the table
 KS_ROW := $(shell awk -v unit=$(KS_UNIT) '$$1 == unit { print; exit }' $(PNR_DIR)/units.txt)
-ifeq ($(words $(KS_ROW)),6)
+ifeq ($(words $(KS_ROW)),7)
 else
 $(error unit $(KS_UNIT) has no complete row in $(PNR_DIR)/units.txt)
+endif
+ifeq ($(filter yes no,$(word 7,$(KS_ROW))),)
+$(error unit $(KS_UNIT) has layout '$(word 7,$(KS_ROW))' in $(PNR_DIR)/units.txt, not yes or no)
 endif
 
 KS_TOP         := $(word 2,$(KS_ROW))

@@ -14,10 +14,14 @@ need_gb=${KS_PNR_MEMORY_GB:-9}
 # Short TMPDIR, because abc can hang on a long one
 export TMPDIR=/tmp
 
-# Pick the units, all of the table by default
+# Pick the units, by default the rows of the table marked for layout
 units=("$@")
 if [[ ${#units[@]} -eq 0 ]]; then
-  mapfile -t units < <(awk '!/^#/ && NF { print $1 }' "$here/units.txt")
+  mapfile -t units < <(awk '!/^#/ && NF && $7 == "yes" { print $1 }' "$here/units.txt")
+fi
+if [[ ${#units[@]} -eq 0 ]]; then
+  echo "no unit marked for layout in $here/units.txt"
+  exit 1
 fi
 for unit in "${units[@]}"; do
   if ! awk -v unit="$unit" '$1 == unit { found = 1 } END { exit !found }' "$here/units.txt"; then
