@@ -4,11 +4,12 @@ The layout flow takes each unit from RTL to a routed ASAP7 block with the
 stock OpenROAD flow scripts. Every unit uses the same `config.mk` and
 `constraint.sdc`, and the unit table `units.txt` gives each run its top
 module, sources, top-level parameters, core utilization and placement
-density. Units under about 40,000 cells are laid out at the enterprise
-build's sizes. Recovery is far larger, so the module that holds its worst
-synthesis paths is laid out on its own with its RAMs. The soft decoder's
-worst paths lie in its top module, which no setting brings under that size,
-and the hard decoder and staging are not laid out.
+density. Its `layout` column says whether `make pnr` lays the row out (`yes`)
+or `make pnr-count` only counts it (`no`). Units under about 40,000 cells are
+laid out at the enterprise build's sizes. Recovery is far larger, so the
+module that holds its worst synthesis paths is laid out on its own with its
+RAMs. The soft decoder's worst paths lie in its top module, which no setting
+brings under that size, and the hard decoder and staging are not laid out.
 
 You need the OpenROAD flow scripts with `FLOW_HOME` pointing at their `flow`
 folder, and Python 3.
@@ -17,10 +18,11 @@ folder, and Python 3.
 
 | Target | What it runs |
 |---|---|
-| `make pnr` | The units that are laid out (`PNR_UNITS`: tracker, profile, stripe, postdec, intake, regs and recovery_core_16), one at a time, then the result table |
+| `make pnr` | The rows of `units.txt` marked `yes` under `layout` (tracker, profile, stripe, postdec, intake, regs and recovery_core_16), one at a time in table order, then the result table |
 | `make pnr PNR_UNITS="tracker profile"` | The named units only |
-| `make pnr-report` | The result table of the runs already in the build folder |
-| `make pnr-count PNR_COUNT_UNITS="hard_dec_32"` | The flow's synthesis step alone, and the cell and macro count of each unit |
+| `make pnr-report` | The result table of the runs already in the build folder, for the same units |
+| `make pnr-count` | The flow's synthesis step alone, and the cell and macro count of every row of `units.txt` |
+| `make pnr-count PNR_COUNT_UNITS="hard_dec_32"` | The same for the named units only |
 
 Each unit runs in `build/pnr/<unit>` with its own `flow.log`, `results.log`
 and the flow's `logs`, `reports` and `results` folders. The flow uses three
