@@ -49,8 +49,8 @@ puts [format "== port reference %s at %.1f ps" [get_full_name $reference] \
 
 # Set the port delays again from the reference register's clock pin
 set clk_period [get_property [get_clocks clk_i] period]
-set io_max [expr {$clk_period * 0.30}]
-set io_min [expr {$clk_period * 0.05}]
+set io_max [expr {$clk_period * $::env(KS_PORT_MAX_FRACTION)}]
+set io_min [expr {$clk_period * $::env(KS_PORT_MIN_FRACTION)}]
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk_i -reference_pin $reference $data_inputs
 set_input_delay -min $io_min -clock clk_i -reference_pin $reference $data_inputs

@@ -6,9 +6,9 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2353
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# Give 30 percent of the period to the logic outside the unit, 5 percent at least
-set io_max [expr {$clk_period * 0.30}]
-set io_min [expr {$clk_period * 0.05}]
+# Give the logic outside the unit its share of the period, set in config.mk
+set io_max [expr {$clk_period * $::env(KS_PORT_MAX_FRACTION)}]
+set io_min [expr {$clk_period * $::env(KS_PORT_MIN_FRACTION)}]
 
 # Time every input, rst_ni included. While the clock is ideal the delays count
 # from the clock edge. After clock tree synthesis, clock_insertion.tcl sets
