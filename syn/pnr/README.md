@@ -67,7 +67,9 @@ results.
 `constraint.sdc` sets a 2,353 ps clock (425 MHz) on `clk_i`. Every input,
 `rst_ni` included, has a maximum input delay of 30 percent of the period and
 a minimum of 5 percent. Every output has the same maximum and minimum output
-delays. There is no timing exception.
+delays. There is no timing exception. The two fractions are set once, in
+`config.mk` (`KS_PORT_MAX_FRACTION` and `KS_PORT_MIN_FRACTION`), and both
+`constraint.sdc` and `clock_insertion.tcl` read them from the environment.
 
 In the chip the clock tree is balanced across the units at the top level, so
 the registers that drive a unit's inputs and take its outputs see about the
