@@ -10,9 +10,12 @@ endif
 
 # Look the unit up in the table
 KS_ROW := $(shell awk -v unit=$(KS_UNIT) '$$1 == unit { print; exit }' $(PNR_DIR)/units.txt)
-ifeq ($(words $(KS_ROW)),6)
+ifeq ($(words $(KS_ROW)),7)
 else
 $(error unit $(KS_UNIT) has no complete row in $(PNR_DIR)/units.txt)
+endif
+ifeq ($(filter yes no,$(word 7,$(KS_ROW))),)
+$(error unit $(KS_UNIT) has layout '$(word 7,$(KS_ROW))' in $(PNR_DIR)/units.txt, not yes or no)
 endif
 
 KS_TOP         := $(word 2,$(KS_ROW))
@@ -38,6 +41,12 @@ export VERILOG_INCLUDE_DIRS = $(KS_REPO)/rtl/lib
 export VERILOG_DEFINES      = -D KS_ASAP7_MACROS
 export VERILOG_TOP_PARAMS   = $(if $(filter -,$(KS_PARAM_SPEC)),,$(subst =, ,$(subst $(comma), ,$(KS_PARAM_SPEC))))
 export SDC_FILE             = $(PNR_DIR)/constraint.sdc
+
+# Port delays as fractions of the clock period. constraint.sdc reads them, and
+# clock_insertion.tcl reads them again after clock tree synthesis, because the
+# SDC that the flow passes between steps keeps only the delays it computed.
+export KS_PORT_MAX_FRACTION = 0.30
+export KS_PORT_MIN_FRACTION = 0.05
 
 # Cluster each macro's clock pins on a leaf buffer of their own. With the
 # default clusters of four macros some macro clock pins hung on a 250 um wire
