@@ -18,6 +18,8 @@ module tb_staging #(
   localparam int unsigned NumReaders = 4;
   localparam int unsigned RaceWindow = 64;
   localparam int unsigned RateStrobes[2] = '{7, 3};
+  localparam int unsigned BankGroup = 5;
+  localparam real BankRateBound = 0.5;
 
   // Beat as the channel sends it
   typedef struct {
@@ -215,7 +217,13 @@ module tb_staging #(
   longint unsigned fd_accepts;
   longint unsigned fd_first;
   longint unsigned fd_last_accept;
+  longint unsigned fd_offered;
+  longint unsigned fd_first_offer;
   longint unsigned rd_accepts;
+
+  // Beats sent in a fixed order of reads instead of a random pick
+  bit fd_ordered;
+  bit read_back_all;
 
   function automatic beat_t random_beat();
     return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -429,7 +437,7 @@ module tb_staging #(
   // Hand a finished read to the decoders, or release it
   function automatic void consume(tb_read r);
     int unsigned way = $urandom_range(9);
-    if (r.status != ReadOk || way == 0) begin
+    if (r.status != ReadOk || way == 0 && !read_back_all) begin
       rel_queue.push_back(r.ctx);
       return;
     end
@@ -528,9 +536,16 @@ module tb_staging #(
   tb_beat_t fd_beat;
   tb_read fd_read;
   tb_read fd_prev;
+  tb_read fd_order[$];
 
   function automatic bit pick_beat();
     tb_read ready[$];
+    if (fd_ordered) begin
+      if (fd_order.size() == 0 || !fd_order[0].granted) return 0;
+      fd_read = fd_order.pop_front();
+      fd_beat = fd_read.schedule[fd_read.sent];
+      return 1;
+    end
     if (stray.size() > 0) begin
       fd_beat = stray.pop_front();
       fd_read = null;
@@ -565,6 +580,10 @@ module tb_staging #(
       fd_valid <= 1'b0;
       fd_busy = 0;
     end else begin
+      if (fd_valid) begin
+        if (fd_offered == 0) fd_first_offer = cycle;
+        fd_offered++;
+      end
       if (fd_valid && fd_ready) begin
         if (fd_accepts == 0) fd_first = cycle;
         fd_accepts++;
@@ -578,7 +597,7 @@ module tb_staging #(
           if (fd_read.sent == fd_read.schedule.size()) begin
             fd_read.fully_sent  = 1;
             fd_read.t_last_beat = cycle;
-          end else if (fd_read.sent == 1 && fd_read.schedule.size() > 2 &&
+          end else if (!fd_ordered && fd_read.sent == 1 && fd_read.schedule.size() > 2 &&
                        !fd_read.release_planned && $urandom_range(
                   7
               ) == 0) begin
@@ -837,6 +856,7 @@ module tb_staging #(
     free_wait_slot.delete();
     foreach (row_jobs[i]) row_jobs[i].delete();
     foreach (row_wait[i]) row_wait[i].delete();
+    fd_order.delete();
     fd_prev = null;
   endfunction
 
@@ -1070,6 +1090,73 @@ module tb_staging #(
              "input with hard beats interleaved within the 72%% flash budget (%0.3f)", rate));
   endtask
 
+  // Groups of soft reads sent in lockstep, one beat of each read in turn, so
+  // that every strobe beat reads the banks of the write-backs ahead of it. A
+  // group of five keeps each read's next beat five issues behind, after its
+  // own write-back has landed, so no beat waits on a pending row. Every read
+  // is granted before the first beat, so the channel never waits for a grant.
+  task automatic bank_pattern(int unsigned strobes, int unsigned beats, int unsigned groups);
+    tb_read reads[$];
+    longint unsigned window;
+    longint unsigned next_report;
+    real rate;
+    string shape = $sformatf("%0d-strobe reads of %0d-beat planes", strobes, beats);
+    set_traffic(100);
+    fd_ordered = 1;
+
+    // Ask for every read and wait for the grants, with the channel quiet
+    for (int unsigned n = 0; n < groups * BankGroup; n++) begin
+      start_read(strobes, beats, FaultNone);
+      reads.push_back(last_started);
+    end
+    foreach (reads[n]) while (!reads[n].granted) @(posedge clk);
+
+    // Queue group by group, plane by plane and row by row, each read in turn
+    bank_stalls = 0;
+    row_stalls  = 0;
+    fd_accepts  = 0;
+    fd_offered  = 0;
+    for (int unsigned g = 0; g < groups; g++)
+      for (int unsigned p = 0; p < strobes; p++)
+        for (int unsigned row = 0; row < beats; row++)
+          for (int unsigned k = 0; k < BankGroup; k++) fd_order.push_back(reads[g*BankGroup+k]);
+
+    // Send, with the rate so far every 500 cycles
+    next_report = cycle + 500;
+    while (fd_order.size() > 0 || fd_busy) begin
+      @(posedge clk);
+      if (cycle >= next_report) begin
+        $display("[%0d] %s: %0d beats in %0d offered cycles so far", cycle, shape, fd_accepts,
+                 fd_offered);
+        next_report += 500;
+      end
+    end
+    @(posedge clk);
+
+    // Rate over the offered cycles of the pattern
+    window = fd_last_accept - fd_first_offer + 1;
+    rate   = real'(fd_accepts) / real'(fd_offered);
+    $display(
+        "RATE %s, %0d in lockstep: %0d beats in %0d offered cycles, %0.3f a cycle (stalls: %0d on a held bank, %0d on a pending row)",
+        shape, BankGroup, fd_accepts, fd_offered, rate, bank_stalls, row_stalls);
+    tb_check(window == fd_offered, $sformatf(
+             "%s: the channel offered a beat in each of %0d cycles", shape, window));
+    tb_check(rate >= BankRateBound, $sformatf(
+             "%s: %0.3f beats a cycle, at least %0.2f", shape, rate, BankRateBound));
+    fd_ordered = 0;
+    drain(shape);
+  endtask
+
+  task automatic test_bank_rate();
+    read_back_all = 1;
+    bank_pattern(7, 1, 16);
+    bank_pattern(7, 2, 8);
+    bank_pattern(7, 3, 6);
+    bank_pattern(3, 1, 24);
+    tb_check(reads_checked == read_count, $sformatf(
+             "every read compared in full (%0d of %0d)", reads_checked, read_count));
+  endtask
+
   initial begin
     int unsigned seed;
     passed = 0;
@@ -1079,6 +1166,9 @@ module tb_staging #(
     reads_checked = 0;
     rows_checked = 0;
     fd_accepts = 0;
+    fd_offered = 0;
+    fd_ordered = 0;
+    read_back_all = 0;
     rd_accepts = 0;
     bank_stalls = 0;
     row_stalls = 0;
@@ -1112,6 +1202,7 @@ module tb_staging #(
       "reset": test_reset();
       "random": test_random();
       "rate": test_rate();
+      "bank_rate": test_bank_rate();
       default: tb_fail({"unknown test ", test_name});
     endcase
 
