@@ -70,7 +70,7 @@ severity, what the design does about it and the test or run that covers it.
      - A seven-strobe beat needs three reads and three writes in one bank with four banks, so the input cannot take a beat a cycle beside decoder loads.
      - medium
      - Eight banks, bit-plane b of beat r in bank (r + b) mod 8, write-back three beats behind the read. A write-back that shares a bank with the next beat's reads is held one cycle, and the banks take two write-backs a cycle.
-     - Staging ``rate`` (a beat a cycle for one seven-strobe plane, with and without every decoder loading) and top-level ``soft_rate``
+     - Staging ``rate`` (a beat a cycle for one seven-strobe plane, with and without every decoder loading), staging ``bank_rate`` (at least half a beat a cycle when every strobe beat reads the banks of the write-backs ahead of it) and top-level ``soft_rate``
    * - 12
      - A read budget of 12 split as one first read, one history read, eight retries and one soft read leaves too few valley reads.
      - medium

@@ -241,9 +241,13 @@ found by a probe or a review, with its reason.
   that no decoder read request names a slot and row whose write-back is still
   in the assembler (`rd_write_landed_a`). Beats still waiting in the assembler
   queue are not part of that check.
-- The soft-bit assembler waits on a bank of the held write-back, so a traffic
-  pattern that keeps a beat's reads on those banks would lower the soft-plane
-  rate. No test probes such a pattern.
+- The soft-bit assembler waits on a bank of the held write-back, so soft
+  reads whose beats all read the banks of the write-backs ahead of them are
+  taken at about half a beat a cycle. Five seven-strobe reads of one-beat
+  planes sent in lockstep are taken at 0.526 beats per offered cycle, two-
+  and three-beat planes at 0.543 and 0.537, and three-strobe reads of
+  one-beat planes at 0.562, on 21ea833 (`make test`, staging `bank_rate`,
+  which fails below 0.5, the rate that one wait per beat allows).
 - The top-level `recovery_bound` test passes on both builds on seed 141, but
   its outcome depends on timing, through the order in which the held jobs of
   one tracker key finish and look up the tracker. A held job's history read
