@@ -225,6 +225,9 @@ module tb_staging #(
   bit fd_ordered;
   bit read_back_all;
 
+  // Length of the next long plane in beats, or 0 for up to three beats past its end
+  int unsigned long_length;
+
   function automatic beat_t random_beat();
     return {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
   endfunction
@@ -321,7 +324,8 @@ module tb_staging #(
         break;
       end
       if (p == r.fault_plane && fault == FaultShort) length = $urandom_range(1, beats - 1);
-      if (p == r.fault_plane && fault == FaultLong) length = beats + $urandom_range(1, 3);
+      if (p == r.fault_plane && fault == FaultLong)
+        length = long_length != 0 ? long_length : beats + $urandom_range(1, 3);
       for (int unsigned b = 0; b < length; b++) begin
         beat_t data = b < beats ? r.planes[p][b] : random_beat();
         r.schedule.push_back(make_beat(r, p, data, b == length - 1, 1'b0));
@@ -1157,6 +1161,29 @@ module tb_staging #(
              "every read compared in full (%0d of %0d)", reads_checked, read_count));
   endtask
 
+  // Run the 8-bit beat counter to its end with long planes, each beside a read
+  // that is read back in full
+  task automatic test_long_plane();
+    int unsigned lengths[5] = '{256, 257, 258, 400, 700};
+    set_traffic(85);
+    read_back_all = 1;
+    foreach (lengths[k]) begin
+      for (int unsigned n = 0; n < 6; n++) begin
+        int unsigned strobes = n % 3 == 0 ? 1 : n % 3 == 1 ? 3 : 7;
+        int unsigned beats = n < 2 ? 152 : n < 4 ? 1 : $urandom_range(2, 151);
+        while (by_ctx.size() >= 6) @(posedge clk);
+        long_length = lengths[k];
+        start_read(strobes, beats, FaultLong);
+        long_length = 0;
+        start_read(random_strobes(), $urandom_range(1, 40), FaultNone);
+      end
+      drain($sformatf("planes of %0d beats beside clean reads", lengths[k]));
+    end
+    tb_check(reads_checked == $size(lengths) * 6, $sformatf(
+             "every clean read compared in full (%0d)", reads_checked));
+    read_back_all = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     passed = 0;
@@ -1169,6 +1196,7 @@ module tb_staging #(
     fd_offered = 0;
     fd_ordered = 0;
     read_back_all = 0;
+    long_length = 0;
     rd_accepts = 0;
     bank_stalls = 0;
     row_stalls = 0;
@@ -1203,6 +1231,7 @@ module tb_staging #(
       "random": test_random();
       "rate": test_rate();
       "bank_rate": test_bank_rate();
+      "long_plane": test_long_plane();
       default: tb_fail({"unknown test ", test_name});
     endcase
 
