@@ -645,9 +645,9 @@ behaviours without a test unless the reason says otherwise.
    * - ``ks_soft_dec_list.sv`` line 188, ``cond_else``
      - A block row with a single circulant, which no generated profile has
    * - ``ks_staging_ctx.sv`` lines 116 and 117
-     - A release that meets a context in state ``CtxWait``
+     - A release of a context whose slot request still waits (state ``CtxWait``). It cannot be reached in the block, because the recovery sequencer releases slots only on paths that end a read without a decoder load, and each of them comes after the grant (Recovery sequencer, Reset and read timeout). The specification does not say what such a release does to the waiting request, so no test makes one at the staging ports
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
-     - A slot request for no slots. The recovery sequencer always asks for one to three, so this arm is not reached in the block
+     - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
    * - ``ks_regs.sv`` line 445

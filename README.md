@@ -296,8 +296,10 @@ found by a probe or a review, with its reason.
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
   stripe unit is always ready in the block. Thirteen uncovered places are
-  listed as gaps in the test plan, one of them (a default arm of the intake)
-  unreachable and the others without a test. Four kinds of place are
+  listed as gaps in the test plan, three of them (a default arm of the
+  intake, a staging release of a context whose slot request waits, and a
+  staging request for no slots) unreachable in the block and the others
+  without a test. Four kinds of place are
   excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
   functions that run only at elaboration, the hard decoder's arms that end in
   a return (Verilator never counts them), default arms of cases that name
