@@ -1043,6 +1043,9 @@ until the recovery sequencer releases the context's slots. A release frees
 every slot of the context's last grant that a decoder has not freed. A release
 of a context whose read has not ended abandons the read: its slots are freed,
 its later beats are dropped, and ``StgDrained`` is sent when the read ends.
+A release of a context whose slot request still waits withdraws the request,
+and no grant or event follows for it. The recovery sequencer never makes such
+a release, because it releases slots only after a grant.
 
 Staging has ``NUM_READERS`` = ``NUM_HARD_DEC`` + 1 read ports. Port i serves
 hard decoder i, and port ``NUM_HARD_DEC`` serves the soft decoder. A decoder
