@@ -7,7 +7,7 @@ jobs=${JOBS:-4}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=(clean correct mixed fail wrong reload settings reset random sense throughput)
+tests=(clean correct mixed fail wrong reload settings reset random sense throughput held tiny)
 lanes_list=(256 128)
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Irtl/lib
   --coverage-line --coverage-user dv/coverage/rtl_only.vlt

@@ -149,6 +149,9 @@ module tb_hard_dec #(
   int unsigned frame_count;
   int unsigned fetch_count;
   int unsigned free_count;
+  int unsigned dispatch_count;
+  int unsigned result_count;
+  int unsigned beat_count;
   int unsigned payload_ctx;
   bit payload_open;
   bit flush;
@@ -214,6 +217,7 @@ module tb_hard_dec #(
       f.t_dispatch = cycle;
       if (trace) $display("[%0d] dispatch %s", cycle, frame_text(f));
       inflight[int'(f.ctx)] = f;
+      dispatch_count++;
       slot_state[int'(f.slot)] = SlotDecoder;
       foreach (slot_row_read[int'(f.slot)][r]) slot_row_read[int'(f.slot)][r] = 0;
       presenting = 0;
@@ -373,8 +377,14 @@ module tb_hard_dec #(
       pay_ready <= 1'b0;
       payload_open = 0;
     end else begin
-      if (res_valid && res_ready) take_result();
-      if (pay_valid && pay_ready) take_payload();
+      if (res_valid && res_ready) begin
+        result_count++;
+        take_result();
+      end
+      if (pay_valid && pay_ready) begin
+        beat_count++;
+        take_payload();
+      end
       res_ready <= chance(p_res);
       pay_ready <= chance(p_pay);
     end
@@ -994,6 +1004,107 @@ module tb_hard_dec #(
     check_quiet(100);
   endtask
 
+  // Hold the result or payload sink until no further frame is dispatched, so
+  // the frames behind the held one finish decoding and wait behind the port
+  task automatic hold_sink(bit payload_side, int unsigned num, int unsigned round);
+    localparam int unsigned Frames = 10;
+    string port = payload_side ? "payload" : "result";
+    int unsigned results_before;
+    int unsigned beats_before;
+    int unsigned dispatched;
+    longint unsigned start;
+
+    // Close the port, then queue the frames
+    if (payload_side) p_pay = 0;
+    else p_res = 0;
+    repeat (2) @(negedge clk);
+    results_before = result_count;
+    beats_before = beat_count;
+    start = cycle;
+    for (int unsigned n = 0; n < Frames; n++) send(num, Frames * round + n, 1 + n % 3);
+
+    // Wait for the held port, then for the dispatches to stop
+    while (!(payload_side ? pay_valid : res_valid)) begin
+      @(negedge clk);
+      if (cycle - start > 400000) begin
+        tb_fail($sformatf("round %0d: no %s offered", round, port));
+        set_backpressure(100);
+        return;
+      end
+    end
+    do begin
+      dispatched = dispatch_count;
+      repeat (3000) @(negedge clk);
+    end while (dispatch_count != dispatched);
+    $display("[%0d] round %0d: %s port held on %s, %0d frames dispatched, %0d queued", cycle,
+             round, port, table_name[num], Frames - pending.size(), pending.size());
+    tb_check(payload_side ? beat_count == beats_before : result_count == results_before, $sformatf(
+             "round %0d: nothing taken at the held %s port", round, port));
+    tb_check(payload_side ? pay_valid : res_valid, $sformatf(
+             "round %0d: %s still offered after the hold", round, port));
+
+    // Open the port and let every frame finish
+    set_backpressure(100);
+    drain(400000);
+    tb_check(result_count == results_before + Frames, $sformatf(
+             "round %0d: %0d results after the release", round, Frames));
+  endtask
+
+  task automatic test_held();
+    string names[$] = '{"z32", big_name(), "z32_n8"};
+    foreach (names[i]) load_profile(i, names[i], gen_t'(30 + i));
+    set_backpressure(100);
+    for (int unsigned round = 0; round < 6; round++) hold_sink(1'(round % 2), round / 2, round);
+    check_quiet(100);
+  endtask
+
+  // Smallest geometries, down to two block columns, some of them empty
+  task automatic test_tiny();
+    int unsigned shapes[5][3] = '{
+        '{1, 2, 32},
+        '{1, 4, 32},
+        '{1, 8, 32},
+        '{2, 3, 48},
+        '{1, 2, LANES}
+    };
+    int unsigned most = 0;
+    for (int unsigned k = 0; k < 5; k++) begin
+      string name = $sformatf("tiny_%0dx%0d_z%0d", shapes[k][0], shapes[k][1], shapes[k][2]);
+      ref_profile p = new(name, shapes[k][0], shapes[k][1], shapes[k][2]);
+
+      // Fill only the first and last column of each row
+      for (int unsigned r = 0; r < shapes[k][0]; r++) begin
+        p.add_entry(r, 0, 3 + r);
+        p.add_entry(r, shapes[k][1] - 1, 7 + 2 * r);
+      end
+      profiles[name] = p;
+      load_profile(k, name, gen_t'(70 + k));
+    end
+    load_profile(5, "z32_n8", 8'd75);
+    load_profile(6, "z32_n16", 8'd76);
+
+    // Decode errors on the zero codeword, back to back and under stalls
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      set_backpressure(pass == 0 ? 100 : 70);
+      $display("[%0d] pass %0d", cycle, pass);
+      for (int unsigned n = 0; n < 42; n++) begin
+        int unsigned num = n % 7;
+        if (num < 5) begin
+          ref_word_t plane[] = new[table_prof[num].plane_beats()];
+          foreach (plane[b]) plane[b] = '0;
+          ref_add_errors(table_prof[num], plane, 1 + n % 3);
+          send_plane(num, plane, n);
+        end else begin
+          send(num, n, 1 + n % 6);
+        end
+      end
+      drain(400000);
+    end
+    foreach (finished[i]) if (finished[i].exp.iterations > most) most = finished[i].exp.iterations;
+    tb_check(most >= 3, $sformatf("small frames took up to %0d iterations", most));
+    check_quiet(100);
+  endtask
+
   initial begin
     int unsigned seed;
     automatic
@@ -1006,7 +1117,9 @@ module tb_hard_dec #(
         "cli_z128",
         "z48",
         "dense_z32",
-        "mixed_z64"
+        "mixed_z64",
+        "z32_n8",
+        "z32_n16"
     };
     passed = 0;
     inval_valid = 1'b0;
@@ -1016,6 +1129,9 @@ module tb_hard_dec #(
     frame_count = 0;
     fetch_count = 0;
     free_count = 0;
+    dispatch_count = 0;
+    result_count = 0;
+    beat_count = 0;
     flush = 0;
     presenting = 0;
     payload_open = 0;
@@ -1061,6 +1177,8 @@ module tb_hard_dec #(
       "random": test_random();
       "throughput": test_throughput();
       "sense": test_sense();
+      "held": test_held();
+      "tiny": test_tiny();
       default: tb_fail({"unknown test ", test_name});
     endcase
 
