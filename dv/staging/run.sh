@@ -13,8 +13,8 @@ configs=(
   "small 12 16"
 )
 ent_tests=("hard 201" "soft 202" "conflict 203" "errors 204" "release 205" "pressure 206"
-  "reset 207" "random 208" "rate 209" "bank_rate 210" "long_plane 215")
-small_tests=("pressure 211" "release 212" "reset 213" "random 214" "long_plane 216")
+  "reset 207" "random 208" "rate 209" "bank_rate 210" "long_plane 215" "release_wait 217")
+small_tests=("pressure 211" "release 212" "reset 213" "random 214" "long_plane 216" "release_wait 218")
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Irtl/lib
   --coverage-line --coverage-user dv/coverage/rtl_only.vlt
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")

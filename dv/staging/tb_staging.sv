@@ -65,6 +65,11 @@ module tb_staging #(
     bit release_after_frees;
     bit fully_sent;
     bit hold;
+    bit requested;
+    longint unsigned t_request;
+    tb_read prior;
+    bit withdrawn;
+    bit checked;
   endclass
 
   // Row read of a decoder and its expected data
@@ -192,6 +197,13 @@ module tb_staging #(
   tb_row_t row_wait[NumReaders][$];
 
   tb_read last_started;
+
+  // Requests withdrawn by a release, and the handshake times of the directed tests
+  tb_read withdrawn[$];
+  longint unsigned t_last_release;
+  longint unsigned t_last_free;
+  int unsigned frees_at_last;
+  longint unsigned events_seen;
 
   // Traffic settings in percent
   int unsigned p_fd;
@@ -351,6 +363,7 @@ module tb_staging #(
     q.strobes = StrobeW'(r.strobes);
     q.plane_beats = BeatIndexW'(r.beats);
     q.cw_bits = CwBitsW'(r.cw_bits);
+    r.prior = by_ctx.exists(int'(r.ctx)) ? by_ctx[int'(r.ctx)] : null;
     by_ctx[int'(r.ctx)] = r;
     req_queue.push_back(q);
     req_reads.push_back(r);
@@ -365,6 +378,8 @@ module tb_staging #(
       if (sreq_valid && sreq_ready) begin
         automatic tb_read r = req_reads.pop_front();
         void'(req_queue.pop_front());
+        r.requested = 1;
+        r.t_request = cycle;
         waiting[int'(r.slot_class)].push_back(r);
       end
       if (req_queue.size() > 0 && (sreq_valid && !sreq_ready || chance(p_req))) begin
@@ -384,18 +399,43 @@ module tb_staging #(
     end
   endfunction
 
+  // Drop a waiting request from its class queue and from the context
+  function automatic void withdraw(tb_read r);
+    int found[$] = waiting[int'(r.slot_class)].find_first_index(x) with (x == r);
+    if (found.size() > 0) waiting[int'(r.slot_class)].delete(found[0]);
+    r.withdrawn = 1;
+    r.t_release = cycle;
+    withdrawn.push_back(r);
+    if (by_ctx.exists(int'(r.ctx)) && by_ctx[int'(r.ctx)] == r) by_ctx.delete(int'(r.ctx));
+    if (trace) $display("[%0d] withdraw %s", cycle, read_text(r));
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srel_valid <= 1'b0;
     end else begin
       if (srel_valid && srel_ready) begin
         automatic ctx_t   c = rel_queue.pop_front();
-        automatic tb_read r = by_ctx[int'(c)];
+        automatic tb_read r = by_ctx.exists(int'(c)) ? by_ctx[int'(c)] : null;
         if (trace) $display("[%0d] release ctx %0d", cycle, c);
-        r.released  = 1;
-        r.t_release = cycle;
-        for (int unsigned k = 0; k < r.slots; k++) free_model_slot(r.slot[k], r);
-        if (r.ended) by_ctx.delete(int'(c));
+        t_last_release = cycle;
+
+        // The release is applied before a request taken in the same cycle,
+        // so it acts on the context's read ahead of that request
+        if (r != null && (!r.requested || r.t_request == cycle)) begin
+          automatic tb_read newer = r;
+          r = newer.prior;
+          newer.prior = null;
+        end
+
+        if (r != null && !r.granted) begin
+          withdraw(r);
+        end else if (r != null) begin
+          r.released  = 1;
+          r.t_release = cycle;
+          for (int unsigned k = 0; k < r.slots; k++) free_model_slot(r.slot[k], r);
+          if (r.ended && by_ctx.exists(int'(c)) && by_ctx[int'(c)] == r) by_ctx.delete(int'(c));
+        end
       end
       if (rel_queue.size() > 0 && (srel_valid && !srel_ready || chance(p_rel))) begin
         srel_valid <= 1'b1;
@@ -418,6 +458,12 @@ module tb_staging #(
         free_valid[i] <= 1'b0;
       end else begin
         if (free_valid[i] && free_ready[i]) begin
+          if (t_last_free == cycle) begin
+            frees_at_last++;
+          end else begin
+            t_last_free   = cycle;
+            frees_at_last = 1;
+          end
           free_model_slot(free_slot[i], free_owner[i]);
           if (trace) $display("[%0d] free slot %0d on port %0d", cycle, free_slot[i], i);
           free_owner[i].frees_left--;
@@ -468,6 +514,7 @@ module tb_staging #(
   function automatic void loaded(tb_read r);
     int unsigned keep = $urandom_range(3) == 0 ? $urandom_range(1, r.slots) : r.slots;
     reads_checked++;
+    r.checked = 1;
     r.frees_left = keep;
     for (int unsigned k = 0; k < keep; k++) begin
       free_wait.push_back(r);
@@ -723,12 +770,22 @@ module tb_staging #(
     end
   endfunction
 
+  function automatic tb_read withdrawn_event();
+    foreach (withdrawn[k])
+    if (withdrawn[k].ctx == evt.ctx && withdrawn[k].seq == evt.seq) return withdrawn[k];
+    return null;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_ready <= 1'b0;
     end else begin
       if (evt_valid && evt_ready) begin
-        if (evt.kind == StgGrant) take_grant();
+        events_seen++;
+        if (withdrawn_event() != null)
+          tb_fail($sformatf(
+                  "event kind %0d for the withdrawn %s", evt.kind, read_text(withdrawn_event())));
+        else if (evt.kind == StgGrant) take_grant();
         else take_end();
       end
       evt_ready <= chance(p_evt);
@@ -862,6 +919,7 @@ module tb_staging #(
     foreach (row_wait[i]) row_wait[i].delete();
     fd_order.delete();
     fd_prev = null;
+    withdrawn.delete();
   endfunction
 
   task automatic apply_reset(int unsigned cycles);
@@ -1184,6 +1242,256 @@ module tb_staging #(
     read_back_all = 0;
   endtask
 
+  // Releases of contexts whose slot requests wait. Each step fills the pool
+  // with held reads, so that the requests wait until the test frees a slot.
+  tb_read fillers[$];
+  tb_read later[$];
+  int unsigned unread;
+
+  function automatic tb_read directed_read(ctx_t ctx, int unsigned strobes, slot_class_e slot_class,
+                                           bit hold = 0);
+    tb_read r = new_read(
+        ctx, strobes, $urandom_range(1, strobes == 1 ? 8 : 3), slot_class, FaultNone
+    );
+    r.hold = hold;
+    request(r);
+    return r;
+  endfunction
+
+  task automatic wait_requested(tb_read r);
+    while (!r.requested) @(posedge clk);
+  endtask
+
+  task automatic wait_granted(tb_read r, string what);
+    longint unsigned start = cycle;
+    while (!r.granted && cycle < start + 2000) @(posedge clk);
+    tb_check(r.granted, $sformatf("%s: %s granted", what, read_text(r)));
+  endtask
+
+  task automatic wait_quiet_ports();
+    while (req_queue.size() != 0 || rel_queue.size() != 0 || free_wait.size() != 0 ||
+           sreq_valid || srel_valid || free_valid != '0)
+      @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Fill every slot with held reads, the last five or six of them hard
+  task automatic fill_pool(string what);
+    int unsigned hard = 4 + (NUM_SLOTS - 4) % 3;
+    longint unsigned start = cycle;
+    bit all_ended = 1;
+    fillers.delete();
+    for (int unsigned n = 0; n < NUM_SLOTS - hard; n += 3)
+      fillers.push_back(directed_read(
+                        pick_ctx(), 7, $urandom_range(1) == 1 ? ClassRecovery : ClassMember, 1));
+    for (int unsigned n = 0; n < hard; n++)
+      fillers.push_back(directed_read(pick_ctx(), 1, ClassNormal, 1));
+    foreach (fillers[k]) while (!fillers[k].ended && cycle < start + 50000) @(posedge clk);
+    foreach (fillers[k]) all_ended &= fillers[k].ended;
+    $display("[%0d] %s", cycle, what);
+    tb_check(all_ended && free_slots == 0, $sformatf(
+             "%s: pool full with %0d held reads", what, fillers.size()));
+  endtask
+
+  // Free the slot of one held hard read through a decoder port, then release its context
+  function automatic void free_filler();
+    tb_read r = fillers.pop_back();
+    r.frees_left = 1;
+    r.release_after_frees = 1;
+    free_wait.push_back(r);
+    free_wait_slot.push_back(r.slot[0]);
+    unread++;
+  endfunction
+
+  // Read back every held read, drain, and check the later reads of withdrawn contexts
+  task automatic empty_pool(string what);
+    foreach (fillers[k]) begin
+      fillers[k].hold = 0;
+      if (fillers[k].ended) consume(fillers[k]);
+    end
+    fillers.delete();
+    drain(what);
+    foreach (later[k])
+      tb_check(later[k].checked, $sformatf(
+               "%s: later %s read back in full", what, read_text(later[k])));
+    later.delete();
+  endtask
+
+  // Release two waiting heads, then see the requests behind them granted
+  task automatic release_heads();
+    tb_read head;
+    tb_read next;
+    tb_read soft_head;
+    tb_read soft_next;
+    fill_pool("release of waiting class heads");
+
+    // Queue two requests in each of two classes
+    head = directed_read(pick_ctx(), 1, ClassNormal);
+    next = directed_read(pick_ctx(), 1, ClassNormal);
+    soft_head = directed_read(pick_ctx(), 7, ClassRecovery);
+    soft_next = directed_read(pick_ctx(), 1, ClassRecovery);
+    wait_requested(soft_next);
+    repeat (50) @(posedge clk);
+
+    // Withdraw both heads
+    rel_queue.push_back(head.ctx);
+    rel_queue.push_back(soft_head.ctx);
+    while (!head.withdrawn || !soft_head.withdrawn) @(posedge clk);
+    repeat (100) @(posedge clk);
+    tb_check(!next.granted && !soft_next.granted && free_slots == 0,
+             "requests behind the withdrawn heads still wait on a full pool");
+
+    // Free one slot for each class
+    free_filler();
+    while (!next.granted && !soft_next.granted) @(posedge clk);
+    free_filler();
+    wait_granted(next, "normal request behind a withdrawn head");
+    wait_granted(soft_next, "recovery request behind a withdrawn soft head");
+
+    // Ask again on the released contexts
+    later.push_back(directed_read(head.ctx, 1, ClassNormal));
+    later.push_back(directed_read(soft_head.ctx, 7, ClassRecovery));
+    empty_pool("later reads of the released heads");
+    tb_check(!head.granted && !soft_head.granted, "no grant for the withdrawn heads");
+  endtask
+
+  // Release a request between two others of its class
+  task automatic release_middle();
+    tb_read head;
+    tb_read middle;
+    tb_read tail;
+    fill_pool("release of a request inside its class queue");
+
+    // Withdraw the middle of three member requests
+    head   = directed_read(pick_ctx(), 3, ClassMember, 1);
+    middle = directed_read(pick_ctx(), 1, ClassMember);
+    tail   = directed_read(pick_ctx(), 1, ClassMember, 1);
+    wait_requested(tail);
+    repeat (20) @(posedge clk);
+    rel_queue.push_back(middle.ctx);
+    while (!middle.withdrawn) @(posedge clk);
+
+    // Free two slots for the head, then one for the tail
+    free_filler();
+    repeat (50) @(posedge clk);
+    tb_check(!head.granted && !tail.granted && free_slots == 1,
+             "one free slot holds the two-slot head and the requests behind it");
+    free_filler();
+    wait_granted(head, "two-slot head");
+    free_filler();
+    wait_granted(tail, "request behind the withdrawn one");
+    fillers.push_back(head);
+    fillers.push_back(tail);
+
+    // Ask again on the released context
+    later.push_back(directed_read(middle.ctx, 1, ClassMember));
+    empty_pool("later read of the released middle request");
+    tb_check(!middle.granted, "no grant for the withdrawn middle request");
+  endtask
+
+  // Release a context in the cycle of its own request
+  task automatic release_with_request();
+    tb_read owner;
+    tb_read next;
+    tb_read idle_read;
+    fill_pool("release in the cycle of the request");
+
+    // The context holds the one slot that its release frees
+    owner = fillers.pop_back();
+    unread++;
+    wait_quiet_ports();
+    next = directed_read(owner.ctx, 1, ClassNormal, 1);
+    rel_queue.push_back(owner.ctx);
+    wait_requested(next);
+    @(posedge clk);
+    tb_check(next.t_request == t_last_release && owner.released, $sformatf(
+             "request and release of ctx %0d in one cycle", owner.ctx));
+    wait_granted(next, "request beside a release of its context's last grant");
+    fillers.push_back(next);
+
+    // An idle context's request must wait for a slot as usual
+    wait_quiet_ports();
+    idle_read = directed_read(pick_ctx(), 1, ClassNormal);
+    rel_queue.push_back(idle_read.ctx);
+    wait_requested(idle_read);
+    @(posedge clk);
+    tb_check(idle_read.t_request == t_last_release, $sformatf(
+             "request and release of idle ctx %0d in one cycle", idle_read.ctx));
+    repeat (50) @(posedge clk);
+    tb_check(!idle_read.granted && free_slots == 0, "the request stands and waits on a full pool");
+    free_filler();
+    wait_granted(idle_read, "request that stood beside its release");
+    empty_pool("requests beside releases");
+  endtask
+
+  // Release a waiting head in the cycle that frees the slots it waits for
+  task automatic release_with_free();
+    tb_read head;
+    tb_read next;
+    fill_pool("release in the cycle of a slot free");
+
+    // One free for a waiting hard head
+    head = directed_read(pick_ctx(), 1, ClassNormal);
+    next = directed_read(pick_ctx(), 1, ClassNormal, 1);
+    wait_requested(next);
+    repeat (20) @(posedge clk);
+    wait_quiet_ports();
+    free_filler();
+    rel_queue.push_back(head.ctx);
+    while (!head.withdrawn) @(posedge clk);
+    @(posedge clk);
+    tb_check(head.t_release == t_last_free && frees_at_last == 1,
+             "release of the hard head in the cycle of one free");
+    wait_granted(next, "hard request behind a head released as its slot came free");
+    fillers.push_back(next);
+
+    // Two frees for a waiting two-slot head
+    head = directed_read(pick_ctx(), 3, ClassMember);
+    next = directed_read(pick_ctx(), 1, ClassMember);
+    wait_requested(next);
+    repeat (20) @(posedge clk);
+    wait_quiet_ports();
+    free_filler();
+    free_filler();
+    rel_queue.push_back(head.ctx);
+    while (!head.withdrawn) @(posedge clk);
+    @(posedge clk);
+    tb_check(head.t_release == t_last_free && frees_at_last == 2,
+             "release of the two-slot head in the cycle of two frees");
+    wait_granted(next, "request behind a two-slot head released as its slots came free");
+
+    // Ask again on the released context
+    later.push_back(directed_read(head.ctx, 3, ClassMember));
+    empty_pool("later read of the head released with a free");
+  endtask
+
+  task automatic test_release_wait();
+    longint unsigned seen;
+    set_traffic(100);
+    read_back_all = 1;
+    unread = 0;
+
+    // Run the four steps, each from a full pool
+    release_heads();
+    release_middle();
+    release_with_request();
+    release_with_free();
+
+    // Nothing may follow for the withdrawn requests
+    seen = events_seen;
+    repeat (2000) @(posedge clk);
+    tb_check(events_seen == seen && int'(free_slots) == NUM_SLOTS, $sformatf(
+             "no event in 2000 idle cycles after %0d withdrawn requests, every slot free",
+             withdrawn.size()
+             ));
+    tb_check(reads_checked + unread + withdrawn.size() == read_count, $sformatf(
+             "every read granted and read back in full, apart from %0d withdrawn and %0d freed unread",
+             withdrawn.size(),
+             unread
+             ));
+    read_back_all = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     passed = 0;
@@ -1198,6 +1506,10 @@ module tb_staging #(
     read_back_all = 0;
     long_length = 0;
     rd_accepts = 0;
+    events_seen = 0;
+    t_last_release = 0;
+    t_last_free = 0;
+    frees_at_last = 0;
     bank_stalls = 0;
     row_stalls = 0;
     recovery_reserve = '0;
@@ -1232,6 +1544,7 @@ module tb_staging #(
       "rate": test_rate();
       "bank_rate": test_bank_rate();
       "long_plane": test_long_plane();
+      "release_wait": test_release_wait();
       default: tb_fail({"unknown test ", test_name});
     endcase
 
