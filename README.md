@@ -295,10 +295,9 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Thirteen uncovered places are
-  listed as gaps in the test plan, three of them (a default arm of the
-  intake, a staging release of a context whose slot request waits, and a
-  staging request for no slots) unreachable in the block and the others
+  stripe unit is always ready in the block. Twelve uncovered places are
+  listed as gaps in the test plan, two of them (a default arm of the intake
+  and a staging request for no slots) unreachable in the block and the others
   without a test. Four kinds of place are
   excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
   functions that run only at elaboration, the hard decoder's arms that end in
