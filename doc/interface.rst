@@ -906,6 +906,8 @@ Where requests meet
      - Order free between classes
    * - Slot release and slot request in one cycle
      - The release is applied first, so the request can use the released slot
+   * - Release of a context whose slot request waits, and slot frees in one cycle
+     - The release withdraws the request before the freed slots are granted, so they go to the next request that waits
    * - Two events of one context
      - Processed in arrival order at the recovery sequencer. A context has at most one read and one decode outstanding
    * - Staging reads of several decoders and the flash input's reads and writes on one bank
