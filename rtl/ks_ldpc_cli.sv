@@ -1,5 +1,7 @@
 // Client build of Kingsnake-LDPC
 
+`include "ks_assert.svh"
+
 module ks_ldpc_cli
   import ks_pkg::*;
 (
@@ -63,14 +65,33 @@ module ks_ldpc_cli
     output logic irq_o
 );
 
+  // Build parameters
+  localparam int unsigned LargestZ = 128;
+  localparam int unsigned NumHardDec = 1;
+  localparam int unsigned SoftLanes = 32;
+  localparam int unsigned HostCtx = 64;
+  localparam int unsigned MemberCtx = 4;
+  localparam int unsigned NumSlots = 80;
+  localparam int unsigned NumDies = 32;
+
+  // Largest codeword of the build
+  localparam int unsigned MaxCodeBits = MaxCols * LargestZ;
+  localparam int unsigned MaxCheckBits = MaxRows * LargestZ;
+  localparam int unsigned MaxPlaneBeats = (MaxCodeBits + BeatW - 1) / BeatW;
+
+  // Fields of every AXI burst
+  localparam logic [2:0] AxiSize = 3'd5;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCache = 4'b0011;
+
   ks_ldpc #(
-      .MAX_Z       (128),
-      .NUM_HARD_DEC(1),
-      .SOFT_LANES  (32),
-      .HOST_CTX    (64),
-      .MEMBER_CTX  (4),
-      .NUM_SLOTS   (80),
-      .NUM_DIES    (32)
+      .MAX_Z       (LargestZ),
+      .NUM_HARD_DEC(NumHardDec),
+      .SOFT_LANES  (SoftLanes),
+      .HOST_CTX    (HostCtx),
+      .MEMBER_CTX  (MemberCtx),
+      .NUM_SLOTS   (NumSlots),
+      .NUM_DIES    (NumDies)
   ) u_ldpc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -118,5 +139,24 @@ module ks_ldpc_cli
       .fd_tuser_i(fd_tuser_i),
       .irq_o(irq_o)
   );
+
+  // Check the ports that no unit holds low in reset, from the edge that sees
+  // rst_ni low until the top has left reset. ks_postdec checks its own outputs.
+  `KS_ASSERT_CLK(quiet_in_reset_a,
+                 !rst_ni |=> !(desc_ready_o || fd_tready_o || freq_valid_o || pready_o) [* 3],
+                 clk_i, 1'b1)
+
+  // Check the APB completer
+  `KS_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
+
+  // Check the fixed AXI fields
+  `KS_ASSERT(aw_burst_a, awvalid_o |-> awsize_o == AxiSize && awburst_o == AxiBurstIncr)
+  `KS_ASSERT(aw_attributes_a, awvalid_o |-> awid_o == '0 && awcache_o == AxiCache && awprot_o == '0)
+
+  // Check reads and completions against the build's largest codeword
+  `KS_ASSERT(plane_beats_a,
+             freq_valid_o |-> freq_o.plane_beats != '0 && 32'(freq_o.plane_beats) <= MaxPlaneBeats)
+  `KS_ASSERT(cpl_corrected_a, cpl_valid_o |-> 32'(cpl_o.corrected) <= MaxCodeBits)
+  `KS_ASSERT(cpl_weight_a, cpl_valid_o |-> 32'(cpl_o.syndrome_weight) <= MaxCheckBits)
 
 endmodule

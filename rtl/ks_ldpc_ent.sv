@@ -1,5 +1,7 @@
 // Enterprise build of Kingsnake-LDPC
 
+`include "ks_assert.svh"
+
 module ks_ldpc_ent
   import ks_pkg::*;
 (
@@ -63,14 +65,33 @@ module ks_ldpc_ent
     output logic irq_o
 );
 
+  // Build parameters
+  localparam int unsigned LargestZ = 256;
+  localparam int unsigned NumHardDec = 3;
+  localparam int unsigned SoftLanes = 128;
+  localparam int unsigned HostCtx = 256;
+  localparam int unsigned MemberCtx = 8;
+  localparam int unsigned NumSlots = 272;
+  localparam int unsigned NumDies = 128;
+
+  // Largest codeword of the build
+  localparam int unsigned MaxCodeBits = MaxCols * LargestZ;
+  localparam int unsigned MaxCheckBits = MaxRows * LargestZ;
+  localparam int unsigned MaxPlaneBeats = (MaxCodeBits + BeatW - 1) / BeatW;
+
+  // Fields of every AXI burst
+  localparam logic [2:0] AxiSize = 3'd5;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCache = 4'b0011;
+
   ks_ldpc #(
-      .MAX_Z       (256),
-      .NUM_HARD_DEC(3),
-      .SOFT_LANES  (128),
-      .HOST_CTX    (256),
-      .MEMBER_CTX  (8),
-      .NUM_SLOTS   (272),
-      .NUM_DIES    (128)
+      .MAX_Z       (LargestZ),
+      .NUM_HARD_DEC(NumHardDec),
+      .SOFT_LANES  (SoftLanes),
+      .HOST_CTX    (HostCtx),
+      .MEMBER_CTX  (MemberCtx),
+      .NUM_SLOTS   (NumSlots),
+      .NUM_DIES    (NumDies)
   ) u_ldpc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -118,5 +139,34 @@ module ks_ldpc_ent
       .fd_tuser_i(fd_tuser_i),
       .irq_o(irq_o)
   );
+
+  // Check the build against the package limits, which are sized for it
+  localparam bit FillsLimits = LargestZ == MaxZ && HostCtx == MaxHostCtx &&
+      MemberCtx == MaxMemberCtx && NumSlots == MaxSlots && NumDies == MaxDies;
+
+  `KS_ASSERT_INIT(g_limits_check, FillsLimits)
+
+  // Keep Z = 256 at two soft sub-layers a block row, which the 1,300-cycle
+  // iteration budget of a 580-circulant profile assumes
+  `KS_ASSERT_INIT(g_soft_split_check, 2 * SoftLanes >= LargestZ)
+
+  // Check the ports that no unit holds low in reset, from the edge that sees
+  // rst_ni low until the top has left reset. ks_postdec checks its own outputs.
+  `KS_ASSERT_CLK(quiet_in_reset_a,
+                 !rst_ni |=> !(desc_ready_o || fd_tready_o || freq_valid_o || pready_o) [* 3],
+                 clk_i, 1'b1)
+
+  // Check the APB completer
+  `KS_ASSERT(apb_error_with_ready_a, pslverr_o |-> pready_o)
+
+  // Check the fixed AXI fields
+  `KS_ASSERT(aw_burst_a, awvalid_o |-> awsize_o == AxiSize && awburst_o == AxiBurstIncr)
+  `KS_ASSERT(aw_attributes_a, awvalid_o |-> awid_o == '0 && awcache_o == AxiCache && awprot_o == '0)
+
+  // Check reads and completions against the build's largest codeword
+  `KS_ASSERT(plane_beats_a,
+             freq_valid_o |-> freq_o.plane_beats != '0 && 32'(freq_o.plane_beats) <= MaxPlaneBeats)
+  `KS_ASSERT(cpl_corrected_a, cpl_valid_o |-> 32'(cpl_o.corrected) <= MaxCodeBits)
+  `KS_ASSERT(cpl_weight_a, cpl_valid_o |-> 32'(cpl_o.syndrome_weight) <= MaxCheckBits)
 
 endmodule

@@ -158,7 +158,9 @@ build_model() {
       # Take the parameters of the enterprise build and the expected values from the header
       params=()
       for name in MAX_Z NUM_HARD_DEC SOFT_LANES HOST_CTX MEMBER_CTX NUM_SLOTS NUM_DIES; do
-        value=$(sed -nE "s/^\s*\.$name\s*\(([0-9]+)\).*/\1/p" rtl/ks_ldpc_ent.sv | head -n 1)
+        local_name=$(sed -nE "s/^\s*\.$name\s*\((\w+)\).*/\1/p" rtl/ks_ldpc_ent.sv | head -n 1)
+        value=$(sed -nE "s/^\s*localparam int unsigned $local_name = ([0-9]+);.*/\1/p" \
+          rtl/ks_ldpc_ent.sv | head -n 1)
         if [[ -z $value ]]; then
           echo "cannot find $name in rtl/ks_ldpc_ent.sv"
           return 1

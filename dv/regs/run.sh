@@ -42,10 +42,14 @@ for build in ent cli; do
   mkdir -p "$dir"
   echo "== build $build"
 
-  # Take the build parameters from the build's top-level wrapper
+  # Take the build parameters from the build's top-level wrapper, which passes
+  # each one as a named localparam
   params=()
+  wrapper=rtl/ks_ldpc_$build.sv
   for name in MAX_Z NUM_HARD_DEC SOFT_LANES HOST_CTX MEMBER_CTX NUM_SLOTS NUM_DIES; do
-    value=$(sed -nE "s/^\s*\.$name\s*\(([0-9]+)\).*/\1/p" "rtl/ks_ldpc_$build.sv" | head -n 1)
+    local_name=$(sed -nE "s/^\s*\.$name\s*\((\w+)\).*/\1/p" "$wrapper" | head -n 1)
+    value=$(sed -nE "s/^\s*localparam int unsigned $local_name = ([0-9]+);.*/\1/p" "$wrapper" |
+      head -n 1)
     if [[ -z "$value" ]]; then
       echo "FAIL cannot find $name in rtl/ks_ldpc_$build.sv"
       total_fail=$((total_fail + 1))
