@@ -59,6 +59,13 @@ module tb_profile;
   logic list_ready = 1'b0;
   circ_beat_t list_beat;
 
+  logic map_req_valid = 1'b0;
+  logic map_req_ready;
+  profile_t map_req_profile = '0;
+  logic map_valid;
+  logic map_ready = 1'b0;
+  colmap_beat_t map_beat;
+
   logic llr_req_valid = 1'b0;
   logic llr_req_ready;
   llr_key_t llr_req = '0;
@@ -88,12 +95,12 @@ module tb_profile;
       .rel_valid_i       (1'b0),
       .rel_ready_o       (),
       .rel_profile_i     ('0),
-      .map_req_valid_i   ('0),
-      .map_req_ready_o   (),
-      .map_req_profile_i ('0),
-      .map_valid_o       (),
-      .map_ready_i       ('0),
-      .map_o             (),
+      .map_req_valid_i   (map_req_valid),
+      .map_req_ready_o   (map_req_ready),
+      .map_req_profile_i (map_req_profile),
+      .map_valid_o       (map_valid),
+      .map_ready_i       (map_ready),
+      .map_o             (map_beat),
       .list_req_valid_i  (list_req_valid),
       .list_req_ready_o  (list_req_ready),
       .list_req_profile_i(list_req_profile),
@@ -317,6 +324,124 @@ module tb_profile;
     end
   end
 
+  // Expected column map of a valid profile as it stands
+  task automatic expected_map(input int unsigned p, output colmap_beat_t beats[$]);
+    beats.delete();
+    for (int unsigned c = 0; c < prof_geom[p].nb; c++) begin
+      colmap_beat_t beat;
+      int unsigned  degree;
+      beat = '0;
+      beat.profile = 4'(p);
+      beat.gen = prof_gen[p];
+      beat.geom = prof_geom[p];
+      beat.col = 8'(c);
+      beat.last = c == prof_geom[p].nb - 1;
+      degree = 0;
+      foreach (prof_entries[p][i]) begin
+        if (prof_entries[p][i].col == c) begin
+          beat.map.row[degree]   = 4'(prof_entries[p][i].row);
+          beat.map.shift[degree] = 8'(prof_entries[p][i].shift);
+          degree++;
+        end
+      end
+      beat.map.degree = 4'(degree);
+      beats.push_back(beat);
+    end
+  endtask
+
+  function automatic string map_text(input colmap_beat_t b);
+    string text;
+    text = $sformatf(
+        "p%0d g%0d (%0d,%0d,%0d) c%0d last %0b degree %0d",
+        b.profile,
+        b.gen,
+        b.geom.mb,
+        b.geom.nb,
+        b.geom.z,
+        b.col,
+        b.last,
+        b.map.degree
+    );
+    for (int unsigned k = 0; k < MaxRows; k++) begin
+      text = {text, $sformatf(" %0d:%0d", b.map.row[k], b.map.shift[k])};
+    end
+    return text;
+  endfunction
+
+  // Column map port driver and checker
+  int unsigned map_queue[$];
+  colmap_beat_t map_expect[$];
+  int unsigned map_ready_pct = 100;
+  int unsigned map_hold = 0;
+  int unsigned map_hold_left = 0;
+  bit map_hs_last = 1'b0;
+  bit map_held_last = 1'b0;
+  colmap_beat_t map_held_beat;
+  int unsigned map_fetches_done = 0;
+  int unsigned map_beats_done = 0;
+  int unsigned map_waits = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      map_req_valid = 1'b0;
+      map_ready = 1'b0;
+      map_hs_last = 1'b0;
+      map_held_last = 1'b0;
+      map_hold_left = 0;
+    end else begin
+      // Check that a beat held by the port stays put
+      if (map_held_last) begin
+        tb_check(map_valid && map_beat == map_held_beat, $sformatf(
+                 "held map beat kept: %0b %s", map_valid, map_text(map_beat)));
+      end
+
+      // Present the next request once the previous one is taken
+      if (map_hs_last) begin
+        map_req_valid = 1'b0;
+        map_hs_last   = 1'b0;
+      end
+      if (!map_req_valid && map_queue.size() != 0) begin
+        map_req_valid   = 1'b1;
+        map_req_profile = 4'(map_queue.pop_front());
+      end
+      if (map_req_valid && map_req_ready) begin
+        colmap_beat_t beats[$];
+        expected_map(map_req_profile, beats);
+        map_expect = {map_expect, beats};
+        map_hold_left = map_hold;
+        map_hs_last = 1'b1;
+      end
+
+      // Take beats with random backpressure, or none during a hold
+      if (map_hold_left != 0) begin
+        map_ready = 1'b0;
+        map_hold_left--;
+      end else begin
+        map_ready = $urandom_range(0, 99) < map_ready_pct;
+      end
+      map_held_last = map_valid && !map_ready;
+      map_held_beat = map_beat;
+      if (map_held_last) begin
+        map_waits++;
+      end
+      if (map_valid && map_ready) begin
+        if (map_expect.size() == 0) begin
+          tb_fail("map beat without a fetch");
+        end else begin
+          colmap_beat_t want;
+          want = map_expect.pop_front();
+          tb_check(
+              map_beat == want, $sformatf(
+              "map beat %0d: got %s, want %s", map_beats_done, map_text(map_beat), map_text(want)));
+          map_beats_done++;
+          if (want.last) begin
+            map_fetches_done++;
+          end
+        end
+      end
+    end
+  end
+
   // LLR set driver and checker
   int unsigned llr_req_pct = 0;
   llr_key_t llr_keys[$];
@@ -402,6 +527,7 @@ module tb_profile;
     longint unsigned limit;
     limit = cycle + 200000;
     while ((list_queue.size() != 0 || list_expect.size() != 0 || list_req_valid ||
+            map_queue.size() != 0 || map_expect.size() != 0 || map_req_valid ||
             llr_pending.size() != 0 || llr_keys.size() != 0 || llr_req_valid) && cycle < limit) begin
       @(negedge clk);
     end
@@ -413,11 +539,13 @@ module tb_profile;
     reset_model();
     list_queue.delete();
     list_expect.delete();
+    map_queue.delete();
+    map_expect.delete();
     repeat (3) begin
       @(negedge clk);
       tb_check(
-          !list_valid && !list_req_ready && !llr_req_ready && !llr_rsp_valid && !reg_rsp_valid &&
-                !inval_valid,
+          !list_valid && !list_req_ready && !map_valid && !map_req_ready && !llr_req_ready &&
+                !llr_rsp_valid && !reg_rsp_valid && !inval_valid,
           "outputs idle in reset");
     end
     u_reset.release_now();
@@ -513,6 +641,67 @@ module tb_profile;
     list_ready_pct = 100;
   endtask
 
+  // Fetch column maps with the port held, under backpressure and during a load
+  task automatic test_map();
+    geom_t geom;
+    entry_t entries[$];
+    int unsigned loaded[$];
+
+    $display("[%0d] map: loading profiles", cycle);
+    random_code(1'b1, geom, entries);
+    load_profile(NumProfiles - 1, geom, entries, 1'b1);
+    loaded.push_back(NumProfiles - 1);
+    for (int unsigned p = 0; p < 5; p++) begin
+      random_code(1'b0, geom, entries);
+      load_profile(p, geom, entries, 1'b1);
+      loaded.push_back(p);
+    end
+
+    // Hold the port after each request so that beats arrive while it is full
+    $display("[%0d] map: fetches with the port held after the request", cycle);
+    foreach (loaded[i]) begin
+      for (int unsigned hold = 1; hold <= 12; hold += 11) begin
+        map_hold = hold;
+        map_queue.push_back(loaded[i]);
+        drain("held map fetch");
+      end
+    end
+    map_hold = 0;
+    tb_check(map_waits > 0, $sformatf("map port held %0d times", map_waits));
+
+    // Fetch maps and lists together with random backpressure
+    $display("[%0d] map: fetches under backpressure with list fetches", cycle);
+    list_req_gap = 0;
+    for (int unsigned pct = 20; pct <= 80; pct += 30) begin
+      map_ready_pct  = pct;
+      list_ready_pct = 100 - pct;
+      for (int unsigned k = 0; k < 10; k++) begin
+        map_queue.push_back(loaded[$urandom_range(0, loaded.size()-1)]);
+        list_queue.push_back(loaded[$urandom_range(0, loaded.size()-1)]);
+      end
+      drain("map fetches under backpressure");
+    end
+
+    // Fetch other profiles while one is loaded, then fetch the new load
+    $display("[%0d] map: fetches during a load and after a reload", cycle);
+    map_ready_pct = 50;
+    for (int unsigned k = 0; k < 20; k++) begin
+      map_queue.push_back(k % 5 == 0 ? NumProfiles - 1 : k % 5);
+    end
+    random_code(1'b0, geom, entries);
+    load_profile(0, geom, entries, 1'b1);
+    drain("map fetches during a load");
+    map_queue.push_back(0);
+    map_queue.push_back(NumProfiles - 1);
+    map_queue.push_back(0);
+    drain("map fetch after the reload");
+    map_ready_pct  = 100;
+    list_req_gap   = 4;
+    list_ready_pct = 100;
+    $display("[%0d] map: %0d map fetches, %0d map beats, %0d held beats", cycle, map_fetches_done,
+             map_beats_done, map_waits);
+  endtask
+
   // Write and read the LLR table through the window while set reads run
   task automatic test_llr();
     logic [31:0] rdata;
@@ -605,6 +794,7 @@ module tb_profile;
 
     case (test_name)
       "list":  test_list();
+      "map":   test_map();
       "share": test_share();
       "llr":   test_llr();
       "reset": test_reset();
