@@ -69,7 +69,8 @@ for entry in "${all_builds[@]}"; do
   [[ " $wanted " == *" $name "* ]] || continue
   list=("${tests[@]}")
   [[ $name == ent ]] && list+=(speed)
-  list+=(norm_low clip)
+  # Append new tests, because each seed follows from the place in the list
+  list+=(norm_low clip reopen)
 
   # Keep the tests named on the command line
   if (($# > 0)); then

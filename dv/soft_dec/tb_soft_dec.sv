@@ -310,6 +310,7 @@ module tb_soft_dec #(
   int unsigned fetch_num;
   int unsigned fetch_entry;
   int unsigned fetch_wait;
+  longint unsigned last_beat_cycle;
 
   function automatic bit profile_in_flight(int unsigned num);
     foreach (inflight[c]) if (inflight[c].prof_num == num) return 1;
@@ -354,7 +355,10 @@ module tb_soft_dec #(
       if (list_valid && list_ready) begin
         valid_now = 0;
         fetch_entry++;
-        if (fetch_entry == table_prof[fetch_num].entry_row.size()) fetch_active = 0;
+        if (fetch_entry == table_prof[fetch_num].entry_row.size()) begin
+          fetch_active = 0;
+          last_beat_cycle = cycle;
+        end
       end
       if (fetch_wait > 0) fetch_wait--;
       else if (fetch_active && !valid_now && chance(p_list)) begin
@@ -795,10 +799,13 @@ module tb_soft_dec #(
     table_prof[num] = profiles[name];
     table_name[num] = name;
     table_gen[num]  = gen;
+    pulse_invalidate(num);
+  endtask
 
-    // Pulse the invalidate that the profile unit sends on an accepted open
-    inval_profile   = profile_t'(num);
-    inval_valid     = 1'b1;
+  // Pulse the invalidate that the profile unit sends on an accepted open
+  task automatic pulse_invalidate(int unsigned num);
+    inval_profile = profile_t'(num);
+    inval_valid   = 1'b1;
     @(negedge clk);
     inval_valid = 1'b0;
   endtask
@@ -1211,6 +1218,87 @@ module tb_soft_dec #(
     check_quiet(100);
   endtask
 
+  // Run one frame with an invalidate of its profile near the list fetch, k
+  // cycles after the request is raised or, with after_last set, in the
+  // cycle after the last beat. The frame must decode with the list it
+  // fetched. The next frame then carries the same number and generation
+  // with another matrix and no invalidate of its own, so only a dropped
+  // copy makes it decode right.
+  task automatic reopen_round(int unsigned round, int unsigned k, bit after_last,
+                              output int unsigned phase);
+    string first = (round % 2 == 0) ? "z32" : "z48";
+    string second = (round % 2 == 0) ? "z48" : "z32";
+    int unsigned fetches_at_start = fetch_count;
+    tb_frame f;
+
+    // Start a frame that misses the copy
+    load_profile(0, first, 8'd80);
+    make_frame(0, round, (k % 2 == 0) ? 7 : 3, 10, f);
+    queue_frame(f);
+    while (f.t_dispatch == 0 || !list_req_valid) @(negedge clk);
+
+    // Place the invalidate. The sweep moves a pulse off the cycle after the
+    // last beat, which reopen_end takes on its own.
+    if (after_last) begin
+      while (fetch_count == fetches_at_start || fetch_active) @(negedge clk);
+    end else begin
+      repeat (k) @(negedge clk);
+      if (fetch_count != fetches_at_start && !fetch_active && last_beat_cycle == cycle - 1)
+        @(negedge clk);
+    end
+    phase = (fetch_count == fetches_at_start) ? 0 : fetch_active ? 1 : 2;
+    pulse_invalidate(0);
+    drain(2000000);
+    tb_check(fetch_count == fetches_at_start + 1, $sformatf(
+             "reopen k %0d: %0d list fetches for the first frame", k,
+             fetch_count - fetches_at_start));
+
+    // Swap the matrix behind the same number and generation
+    table_prof[0] = profiles[second];
+    table_name[0] = second;
+    send(0, round + 1, 7, 10);
+    drain(2000000);
+    tb_check(fetch_count == fetches_at_start + 2, $sformatf(
+             "reopen k %0d phase %0d: list fetched again after the invalidate", k, phase));
+  endtask
+
+  // Sweep the invalidate from the first cycle of the list request to past
+  // the last beat. The specification does not say whether the two cycles
+  // before the request belong to the fetch, so the sweep leaves them out.
+  task automatic test_reopen();
+    int unsigned rounds = 0;
+    int unsigned count[3] = '{0, 0, 0};
+    int unsigned span = profiles["z32"].entry_row.size() + 12;
+    for (int unsigned pct = 100; pct >= 70; pct -= 30) begin
+      set_backpressure(pct);
+      $display("[%0d] reopen: invalidates swept over the fetch at %0d%% ready", cycle, pct);
+
+      // Step one cycle at a time near the start and the end of the fetch
+      for (int unsigned k = 0; k <= span; k += (pct < 100) ? 7 : (k < 6 || k + 18 > span) ? 1 : 8)
+      begin
+        int unsigned phase;
+        reopen_round(rounds, k, 1'b0, phase);
+        count[phase]++;
+        rounds++;
+      end
+    end
+    $display("[%0d] reopen: %0d rounds, invalidates %0d with the request waiting, %0d during the beats, %0d after",
+             cycle, rounds, count[0], count[1], count[2]);
+    tb_check(count[1] > 0, "invalidates met a running fetch");
+    check_quiet(100);
+  endtask
+
+  // Invalidate in the cycle after the last beat of the fetch
+  task automatic test_reopen_end();
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned phase;
+      set_backpressure((round < 3) ? 100 : 70);
+      $display("[%0d] reopen_end: round %0d", cycle, round);
+      reopen_round(round, 0, 1'b1, phase);
+    end
+    check_quiet(100);
+  endtask
+
   task automatic test_reset();
     for (int unsigned round = 0; round < 6; round++) begin
       gen_t gen_small = gen_t'(10 + 2 * round);
@@ -1607,6 +1695,8 @@ module tb_soft_dec #(
       "norm_low": test_norm_low();
       "clip": test_clip();
       "reload": test_reload();
+      "reopen": test_reopen();
+      "reopen_end": test_reopen_end();
       "reset": test_reset();
       "random": test_random();
       "credit": test_credit();
