@@ -211,6 +211,20 @@ def halves_profile(name, mb, nb, z, seed):
     return first_encodable(name, seed, make)
 
 
+def single_profile(name, z, seed):
+    """Six block rows over eight payload columns. Rows 0, 3 and 5 hold a
+    single circulant on a parity column, which pins that column to zero,
+    and rows 1 and 4 share the pinned column of the row above them."""
+    kb = 8
+    rows = [[kb], [0, 1, 2, kb, kb + 1], [3, 4, 5, kb + 2], [kb + 3],
+            [6, 7, 0, kb + 3, kb + 4], [kb + 5]]
+    rng = np.random.default_rng(seed)
+    entries = [(row, c, int(rng.integers(0, z)))
+               for row, cols in enumerate(rows) for c in cols]
+    profile = lm.Profile(name, len(rows), kb + len(rows), z, entries)
+    return profile, gc.Encoder(profile)
+
+
 def sparse_profile(name, mb, nb, z, degrees, seed):
     return first_encodable(
         name, seed,
@@ -438,6 +452,18 @@ def main():
     write_frames(out / "soft_halves_z32.slow.sfr", profile, frames)
     print(f"soft_halves_z32: {len(frames)} slow frames of {tries} reads",
           flush=True)
+
+    # Block rows of a single circulant, with codewords and cross-check frames
+    name = "soft_single_z64"
+    profile, encoder = single_profile(name, 64, 801)
+    profile.write(out / f"{name}.prof", HEADER)
+    words = gc.random_frames(profile, encoder, 8, np.random.default_rng(803))
+    lm.write_planes(out / f"{name}.cw", HEADER, profile, words)
+    frames = cross_frames(profile, Layers(profile), words, 18,
+                          np.random.default_rng(805))
+    write_frames(out / f"{name}.xchk.sfr", profile, frames)
+    print(f"{name}: {len(profile.entries)} circulants, 8 codewords, "
+          f"{len(frames)} cross-check frames", flush=True)
 
 
 if __name__ == "__main__":

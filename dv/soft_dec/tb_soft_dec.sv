@@ -1048,6 +1048,38 @@ module tb_soft_dec #(
     check_quiet(100);
   endtask
 
+  // A profile whose rows 0, 3 and 5 hold a single circulant, each frame
+  // checked against the generator's results and the reference. Frames of
+  // z32 in between make the decoder fetch the list again.
+  task automatic test_single();
+    ref_soft_set set = ref_load_soft({cases_dir, "/soft_single_z64.xchk.sfr"});
+    load_profile(0, "soft_single_z64", 8'd90);
+    load_profile(1, "z32", 8'd91);
+    for (int unsigned pct = 100; pct >= 70; pct -= 30) begin
+      set_backpressure(pct);
+      $display("[%0d] single: cross-check frames at %0d%% ready", cycle, pct);
+      foreach (set.frames[k]) begin
+        ref_soft_frame sf = set.frames[k];
+        tb_frame f;
+        set_settings(sf.max_iter, sf.norm);
+        make_file_frame(0, sf, f);
+        queue_frame(f);
+        if (pct < 100) send(1, k, (k % 2 == 0) ? 7 : 3, 8);
+        drain(4000000);
+        if (f.exp.converged != sf.exp_converged || f.exp.iterations != sf.exp_iterations)
+          tb_fail($sformatf("single frame %0d: model and file disagree", k));
+      end
+    end
+
+    // Then noisy reads of both profiles back to back
+    set_settings(DefaultLimit, DefaultNorm);
+    $display("[%0d] single: random reads at 70%% ready", cycle);
+    for (int unsigned n = 0; n < 24; n++)
+    send((n % 3 == 2) ? 1 : 0, n, (n % 4 < 2) ? 7 : 3, 4 + 2 * (n % 8));
+    drain(4000000);
+    check_quiet(100);
+  endtask
+
   task automatic test_limits();
     int unsigned limits[4] = '{0, 1, 255, 2};
     load_profile(0, "z32", 8'd1);
@@ -1625,6 +1657,7 @@ module tb_soft_dec #(
         "soft_wide_z64",
         "soft_light_z128",
         "soft_halves_z32",
+        "soft_single_z64",
         "z32_n8"
     };
     passed = 0;
@@ -1687,6 +1720,7 @@ module tb_soft_dec #(
       "profiles": test_profiles();
       "mixed": test_mixed();
       "xchk": test_xchk();
+      "single": test_single();
       "limits": test_limits();
       "fail": test_fail();
       "wrong": test_wrong();
