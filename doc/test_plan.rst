@@ -235,8 +235,8 @@ a closing line with no failed check and no assertion error in its log.
      - Tests
      - What they check
    * - ``dv/soft_dec`` (both builds)
-     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, ``credit``, ``held``, ``flush``, ``norm_low``, ``clip``, and ``speed`` on the enterprise build
-     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
+     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, ``credit``, ``held``, ``flush``, ``norm_low``, ``clip``, ``reopen``, ``single``, and ``speed`` on the enterprise build
+     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128, block rows of a single circulant), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. ``reopen`` pulses the invalidate of the profile whose circulant list is being fetched, in each cycle from the first cycle of the list request to past the last beat. The frame must decode with the list it fetched, and the next frame of the same number and generation, on another matrix, must fetch the list again. The two cycles between the dispatch handshake and the list request are left out, because the specification does not say whether they belong to the fetch. A pulse that would land in the cycle after the last beat is moved one cycle later, because the decoder keeps its copy after an invalidate in that cycle. ``reopen_end`` puts the invalidate in that cycle and fails, so it is left out of the run list. ``single`` decodes ``soft_single_z64``, whose block rows 0, 3 and 5 hold a single circulant, with the generator's cross-check frames and random reads, between frames of ``z32``. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
    * - ``dv/hard_dec`` (256 and 128 lanes)
      - ``clean``, ``correct``, ``mixed``, ``fail``, ``wrong``, ``reload``, ``settings``, ``reset``, ``random``, ``sense``, ``throughput``, and the self-test of the reference ``ks_ref_code_pkg``
      - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile
@@ -250,8 +250,8 @@ a closing line with no failed check and no assertion error in its log.
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
    * - ``dv/profile``
-     - ``list``, ``share``, ``llr``, ``reset``
-     - Circulant list beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts
+     - ``list``, ``share``, ``llr``, ``reset``, ``map``
+     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged
    * - ``dv/regs``
      - Header check and register testbench on both builds
      - The C header against the RTL's addresses, every register's reset value, read-back and refusals, the statistics counters
@@ -630,8 +630,6 @@ behaviours without a test unless the reason says otherwise.
 
    * - Place
      - What is not reached
-   * - ``ks_profile_fetch.sv`` lines 176 to 187
-     - The skid register of the circulant list port, which takes a fetched beat while the hard decoder's map port holds the output. No test holds that port during a fetch
    * - ``ks_recovery_step.sv`` lines 161 to 166
      - A slot grant for a member context that the stripe unit has already stopped
    * - ``ks_recovery_step.sv`` lines 351 to 355, client build only
@@ -640,10 +638,6 @@ behaviours without a test unless the reason says otherwise.
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild
    * - ``ks_postdec.sv`` lines 320 and 321
      - A host verdict and a member verdict offered in the same cycle
-   * - ``ks_soft_dec_list.sv`` lines 138 and 139
-     - A profile reopened while the soft decoder fetches its circulant list
-   * - ``ks_soft_dec_list.sv`` line 188, ``cond_else``
-     - A block row with a single circulant, which no generated profile has
    * - ``ks_staging_ctx.sv`` lines 116 and 117
      - A release that meets a context in state ``CtxWait``
    * - ``ks_staging_input.sv`` line 300, ``else``
