@@ -1270,7 +1270,8 @@ module tb_soft_dec #(
     while (f.t_dispatch == 0 || !list_req_valid) @(negedge clk);
 
     // Place the invalidate. The sweep moves a pulse off the cycle after the
-    // last beat, which reopen_end takes on its own.
+    // last beat, because the decoder keeps its copy after an invalidate
+    // there, and reopen_end takes that cycle on its own.
     if (after_last) begin
       while (fetch_count == fetches_at_start || fetch_active) @(negedge clk);
     end else begin
