@@ -70,7 +70,7 @@ for entry in "${all_builds[@]}"; do
   list=("${tests[@]}")
   [[ $name == ent ]] && list+=(speed)
   # Append new tests, because each seed follows from the place in the list
-  list+=(norm_low clip reopen single)
+  list+=(norm_low clip reopen single reopen_end)
 
   # Keep the tests named on the command line
   if (($# > 0)); then

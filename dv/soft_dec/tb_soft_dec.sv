@@ -310,7 +310,6 @@ module tb_soft_dec #(
   int unsigned fetch_num;
   int unsigned fetch_entry;
   int unsigned fetch_wait;
-  longint unsigned last_beat_cycle;
 
   function automatic bit profile_in_flight(int unsigned num);
     foreach (inflight[c]) if (inflight[c].prof_num == num) return 1;
@@ -357,7 +356,6 @@ module tb_soft_dec #(
         fetch_entry++;
         if (fetch_entry == table_prof[fetch_num].entry_row.size()) begin
           fetch_active = 0;
-          last_beat_cycle = cycle;
         end
       end
       if (fetch_wait > 0) fetch_wait--;
@@ -1269,15 +1267,11 @@ module tb_soft_dec #(
     queue_frame(f);
     while (f.t_dispatch == 0 || !list_req_valid) @(negedge clk);
 
-    // Place the invalidate. The sweep moves a pulse off the cycle after the
-    // last beat, because the decoder keeps its copy after an invalidate
-    // there, and reopen_end takes that cycle on its own.
+    // Place the invalidate
     if (after_last) begin
       while (fetch_count == fetches_at_start || fetch_active) @(negedge clk);
     end else begin
       repeat (k) @(negedge clk);
-      if (fetch_count != fetches_at_start && !fetch_active && last_beat_cycle == cycle - 1)
-        @(negedge clk);
     end
     phase = (fetch_count == fetches_at_start) ? 0 : fetch_active ? 1 : 2;
     pulse_invalidate(0);

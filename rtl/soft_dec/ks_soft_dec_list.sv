@@ -101,6 +101,7 @@ module ks_soft_dec_list
   logic [DegW-1:0] degree_q;
   logic row_open_q;
   logic beat_fire;
+  logic inval_fetch;
   logic [2:0] beat_split;
 
   logic write_q;
@@ -110,6 +111,7 @@ module ks_soft_dec_list
 
   assign hit = tag_q.valid && tag_q.profile == profile_i && tag_q.gen == gen_i;
   assign beat_fire = list_valid_i && fetching_q;
+  assign inval_fetch = inval_valid_i && profile_q == inval_profile_i;
   assign beat_split = split_rom(list_i.geom.z);
 
   // Tag, fetch request and beat intake
@@ -135,7 +137,7 @@ module ks_soft_dec_list
       if (inval_valid_i && tag_q.profile == inval_profile_i) begin
         tag_q.valid <= 1'b0;
       end
-      if (inval_valid_i && (fetching_q || write_q) && profile_q == inval_profile_i) begin
+      if (inval_fetch && (fetching_q || write_q)) begin
         tainted_q <= 1'b1;
       end
 
@@ -166,10 +168,11 @@ module ks_soft_dec_list
           end
         end
 
-        // The copy is usable once the last entry has landed
+        // The copy is usable once the last entry has landed, unless its
+        // profile was reopened during the fetch or is reopened now
         if (write_last_q) begin
           ready_q <= 1'b1;
-          tag_q   <= '{valid: !tainted_q, profile: profile_q, gen: gen_q};
+          tag_q   <= '{valid: !tainted_q && !inval_fetch, profile: profile_q, gen: gen_q};
         end
       end
     end
@@ -235,5 +238,6 @@ module ks_soft_dec_list
   `KS_ASSERT(beat_row_a, beat_fire |-> list_i.row < list_i.geom.mb)
   `KS_ASSERT(read_not_fetching_a, re_i |-> !write_q && !fetching_q)
   `KS_ASSERT(start_idle_a, start_i |-> !fetching_q && !write_q)
+  `KS_ASSERT(reopen_drops_copy_a, write_last_q && inval_fetch |=> !tag_q.valid)
 
 endmodule
