@@ -1006,7 +1006,8 @@ module tb_hard_dec #(
 
   // Hold the result or payload sink until no further frame is dispatched, so
   // the frames behind the held one finish decoding and wait behind the port
-  task automatic hold_sink(bit payload_side, int unsigned num, int unsigned round);
+  task automatic hold_sink(bit payload_side, int unsigned num, int unsigned round,
+                           int unsigned errors = 0);
     localparam int unsigned Frames = 10;
     string port = payload_side ? "payload" : "result";
     int unsigned results_before;
@@ -1021,7 +1022,8 @@ module tb_hard_dec #(
     results_before = result_count;
     beats_before = beat_count;
     start = cycle;
-    for (int unsigned n = 0; n < Frames; n++) send(num, Frames * round + n, 1 + n % 3);
+    for (int unsigned n = 0; n < Frames; n++)
+      send(num, Frames * round + n, (errors > 0) ? errors : 1 + n % 3);
 
     // Wait for the held port, then for the dispatches to stop
     while (!(payload_side ? pay_valid : res_valid)) begin
@@ -1055,6 +1057,13 @@ module tb_hard_dec #(
     foreach (names[i]) load_profile(i, names[i], gen_t'(30 + i));
     set_backpressure(100);
     for (int unsigned round = 0; round < 6; round++) hold_sink(1'(round % 2), round / 2, round);
+
+    // Frames that never converge free their set at once, so a third frame
+    // can finish while two results wait at the held result port
+    set_settings(2, ref_default_thresh());
+    for (int unsigned round = 6; round < 8; round++)
+      hold_sink(1'b0, round - 6, round, table_prof[round-6].n_bits() / 4);
+    set_settings(16, ref_default_thresh());
     check_quiet(100);
   endtask
 
