@@ -172,14 +172,16 @@ insertion delay:
 | Unit | Commit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|---|
 | Recovery event pipeline (`ks_recovery_core`, 20 contexts) | 63e2a54 | 18,785 | 20,664 of 20,664 | 0 | +17.9 / +610.8 ps | +61.9 / +2.3 ps | pass |
-| Tracker, full size | 63e2a54 | 15,975 | 17,922 of 17,922 | 0 | -40.1 / +816.3 ps | +92.7 / +5.2 ps | fail (setup, macro to macro) |
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
+| Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
+| Tracker, full size, first attempt | 63e2a54 | 15,975 | 17,922 of 17,922 | 0 | -40.1 / +816.3 ps | +92.7 / +5.2 ps | fail (setup, macro to macro) |
+| Tracker, full size, second attempt | 10b536e | 12,820 | 14,767 of 14,767 | 0 | -30.2 / +884.0 ps | +92.1 / -0.8 ps | fail (setup and hold, into the line macros) |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
 before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
-Stripe and the registers have not been laid out. The soft decoder has no
+The registers have not been laid out. The soft decoder has no
 sub-block that holds its worst paths under 40,000 cells, and the hard decoder
 and staging, each with more than 900 ps to spare before placement, are not
 laid out.
@@ -197,16 +199,19 @@ found by a probe or a review, with its reason.
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
 - Layout with this release's port rule is not closed. Recovery's event
-  pipeline and post-decode pass. The tracker misses setup at WC by 40.1 ps (273.4 ps in
-  all) on paths from one line macro to another, whose launching macro clock
-  arrives 143 ps after the capturing one and whose data carries the hold
-  buffers added against that skew. That run predates the macro clock pairing
-  of 1e5e292, which has not been tried in a full tracker layout. Profile
-  (two attempts, best -10.98 ps of hold at BC after global route, into the
+  pipeline, post-decode and stripe pass. The tracker failed both of its
+  attempts, each on paths into its line macros, whose clocks arrive 100 to
+  200 ps after the flip-flops. The first (63e2a54) missed setup at WC by
+  40.1 ps (273.4 ps in all) from one line macro to another. The second
+  (10b536e), with the macro clock pairing, missed setup at WC by 30.2 ps
+  (30.5 ps in all) and hold at BC by 0.8 ps, on paths from the request's set
+  register through the forwarding compare into a line macro, whose data
+  carries the hold buffers added against the macro clock skew. Profile (two
+  attempts, best -10.98 ps of hold at BC after global route, into the
   column map macro at the end of a 470 ps clock wire) was stopped in
   detailed routing each time because the time ran out, not on a failed
-  check. Stripe and the registers were not started, because at most two
-  layouts run at a time and each router needs up to 10 GB.
+  check. The registers have not been laid out, because at most two layouts
+  run at a time, each router needs up to 11.6 GB and a run takes two hours.
 - The soft decoder is not laid out in any form. Its worst paths after
   synthesis cross from its unload and write units into RAMs and the edge FIFO
   of its top module, which had 128,383 cells at its smallest setting

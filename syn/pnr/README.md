@@ -111,15 +111,18 @@ synthesis, with placement parasitics. The WC figures and ranges come from the
 hook's line in the CTS log. The BC means were read from the same database
 with OpenSTA (the minimum arrival of each pin, which is its BC arrival).
 Before 1e5e292 the hook also counted the read clock pins of the macros, which
-OpenSTA takes for registers, so the tracker's range up to 663.1 ps is set by
-its macros and its 516 flip-flops alone span 366.6 to 414.8 ps. The
+OpenSTA takes for registers, so the first tracker attempt's range up to
+663.1 ps is set by its macros and its 516 flip-flops alone span 366.6 to
+414.8 ps. The
 `recovery_core_16` row counts its 10 macros too, and post-decode has none.
 The profile figures are from its run with the earlier rule, whose clock tree
 is built before the hook and so does not depend on it.
 
 | Unit | Clock pins | Mean at WC (ps) | Range at WC (ps) | Mean at BC (ps) |
 |---|---|---|---|---|
-| `tracker` | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
+| `tracker`, first attempt | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
+| `tracker`, second attempt | 516 | 388.3 | 358.4 to 406.6 | not read |
+| `stripe` | 2,550 | 378.7 | 353.5 to 407.7 | not read |
 | `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
 | `recovery_core_16` | 1,810 | 280.3 | 264.1 to 296.7 | not read |
@@ -245,7 +248,9 @@ and tie cell, without fill and tap cells. Slack is in ps.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `recovery_core_16` | 63e2a54 | 18,785 | 10 | 3,343.3 | 8,642.5 | 20,664 of 20,664 | 0 | +17.9 / 0.0 | +61.9 / 0.0 | +610.8 / 0.0 | +2.3 / 0.0 | pass |
 | `postdec` | 1e5e292 | 24,692 | 0 | 3,428.4 | 7,888.6 | 26,123 of 26,123 | 0 | +460.1 / 0.0 | +68.0 / 0.0 | +1,092.0 / 0.0 | +30.7 / 0.0 | pass |
-| `tracker` | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
+| `stripe` | 10b536e | 20,698 | 8 | 10,220.4 | 26,447.9 | 21,724 of 21,724 | 0 | +578.3 / 0.0 | +81.4 / 0.0 | +1,197.3 / 0.0 | +14.1 / 0.0 | pass |
+| `tracker`, first attempt | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
+| `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -257,15 +262,39 @@ completion flags. It took 103 minutes, 28 of them before detailed routing, and i
 router peaked at 8.2 GB after four iterations of detailed routing (5,939,
 764, 488 and 10 violations, then none).
 
-The tracker fails on five paths from one line macro to another through the
-forwarding logic into the write data of the line memory. On the worst path
-the launching macro's clock arrives at 546.3 ps and the capturing macro's at
-402.9 ps, and the data passes sixteen hold buffers that the repair had added
-against the early inputs of that macro. The tracker run took 191 minutes,
-135 of them in detailed routing, and its router peaked at 11.1 GB. Both runs
-were laid out before the macro clock pairing of 1e5e292. Post-decode has no
-macros, so the pairing and the flip-flop reference leave its run as it would
-have been before.
+The worst setup path of `stripe` runs from the beat count register into the
+CRC's beat term register, and its worst hold path at BC from the write
+address copy of its queue into the queue's macro. It took 123 minutes, 93 of
+them in detailed routing, and its router peaked at 11.6 GB.
+
+The tracker failed in both attempts, each time on paths into the line
+memory's macros. In the first attempt (63e2a54, before the macro clock
+pairing) five paths from one line macro to another through the forwarding
+logic into the write data of the line memory missed setup at WC. On the worst
+path the launching macro's clock arrives at 546.3 ps and the capturing
+macro's at 402.9 ps, and the data passes sixteen hold buffers that the repair
+had added against the early inputs of that macro. That run took 191 minutes,
+135 of them in detailed routing, and its router peaked at 11.1 GB.
+
+The second attempt (10b536e) used the macro clock pairing, and the repair
+after clock tree synthesis added 1,039 hold buffers instead of 2,207. Two
+paths from the set register of the request in the lookup pipeline
+(`b_set_q`) through the forwarding compare into the write data of line
+macros miss setup at WC by 30.2 and 0.3 ps. The capturing macro clock
+arrives at 361.0 ps against 261.9 ps at the launching register, and the
+data carries eight hold buffers (266 ps) added against that skew. One
+path from `b_set_q` into the write enable of another line macro misses hold
+at BC by 0.8 ps, where the macro clock arrives at 347.3 ps against 152.8 ps.
+The run took 114 minutes, 85 of them in detailed routing, and its router
+peaked at 11.0 GB. Both attempts are used, so the tracker stays a miss (see
+the known issues in the top-level README). Its macro clocks still arrive
+about 100 to 200 ps after the flip-flops, which a floorplan with room for a
+clock buffer beside each line macro, or a register stage between the
+forwarding compare and the line write data, would address.
+
+Post-decode has no macros, so the pairing and the flip-flop reference leave
+its run as it would have been before 1e5e292. The `recovery_core_16` run
+predates the pairing.
 
 Runs that did not reach the result script have no `ks_results.rpt`, so
 `make pnr-report` lists them as errors. Their figures below come from the
@@ -284,7 +313,7 @@ The second profile attempt has its worst hold path at BC from a register into
 the write data of the column map macro (`u_colmap`), whose clock pin sits at
 the end of a 470 ps clock wire (1.1 ns slew). Each of these runs was stopped
 because the time ran out, not on a failed check. The second post-decode run
-passed (table above). Stripe and the registers have not been laid out.
+passed (table above). The registers have not been laid out.
 
 An earlier round laid out the tracker and intake with every port delay
 counted from the clock edge, and both passed: the tracker (RTL before
