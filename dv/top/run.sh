@@ -65,6 +65,7 @@ tests=(
   "stripe_mix 168"
   "stripe_member_crc 169"
   "stripe_fairness 170"
+  "stripe_stop_slot 171"
 )
 
 case $build in

@@ -826,4 +826,99 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_fairness");
   endtask
 
+  // Sum of the tracker lookups answered so far
+  static task read_lookups(output longint unsigned count);
+    logic [31:0] hits;
+    logic [31:0] misses;
+    reg_read(AddrStatTrackerHits, hits);
+    reg_read(AddrStatTrackerMisses, misses);
+    count = longint'(hits) + longint'(misses);
+  endtask
+
+  // Members stopped while they wait for a slot end without a read and give their contexts back
+  static task test_stripe_stop_slot();
+    localparam int Width = MemberCtx + 1;
+    desc_t fillers[$];
+    desc_t a, b;
+    longint unsigned base, count, start;
+    int read_at_stop;
+    bit seen_ctx[int];
+    ks_ref_stripe_pkg::stripe_run run;
+    start_stripe(1);
+
+    // Leave three unreserved slots and no member reserve
+    reg_write(RegSlotReserve, {7'b0, 9'd0, 7'b0, 9'(NumSlots - 3)});
+
+    // Hold two plain reads, so that one unreserved slot is left
+    for (int i = 0; i < 2; i++) begin
+      desc_t d;
+      d = submit(1, "z32", i, 20 + i, 0, 0);
+      u_chan.hold_row(int'(d.row));
+      u_desc.push(d);
+      fillers.push_back(d);
+    end
+    wait_reads_held(2);
+    read_lookups(base);
+    note($sformatf("stripe_stop_slot: two unreserved slots held, %0d lookups so far", base));
+
+    // Hold the first member read, then end it with an error beat that fails the stripe
+    a = submit_stripe(0, group_of(0, Width), 0, 0, OwnGarbage, -1, 0);
+    u_chan.set_fault(int'(a.row), FaultErrorBeat, 0, 1);
+    u_chan.hold_read(int'(a.row), 1);
+    u_desc.push(a);
+    wait_reads_held(3);
+
+    // Wait for the lookups of the job and of every member, which come before their slot requests
+    start = cycle;
+    count = 0;
+    while (count < base + 2 + Width - 1 && cycle - start < 100_000) begin
+      repeat (20) @(posedge clk);
+      read_lookups(count);
+    end
+    require(count == base + 2 + Width - 1, $sformatf(
+            "%0d lookups before the member read ends, expected %0d", count, base + 2 + Width - 1));
+    require(members_read_of(a) == 1, "one member read while the others wait for the slot");
+    note($sformatf(
+         "stripe_stop_slot: %0d members wait for a slot, letting the held member read fail",
+         Width - 2
+         ));
+    u_chan.release_row(int'(a.row));
+    wait_done(a);
+    expect_cpl(a, StatusUncorrectable, StepStripe);
+    require(jobs[int'(a.tag)].cpl.reads == 1, "failed stripe job reports its own read only");
+
+    // Allow one read of a member granted before the stop, and none of the others
+    start = cycle;
+    while (members_busy(a) && cycle - start < 100_000) @(posedge clk);
+    show_run(a);
+    read_at_stop = members_read_of(a);
+    note($sformatf(
+         "stripe_stop_slot: %0d of %0d members read, the rest stopped before their grant",
+         read_at_stop,
+         Width - 1
+         ));
+    require(read_at_stop <= 2, $sformatf("%0d members read, at most 2 expected", read_at_stop));
+
+    // Check the stopped members gave their slots and contexts back
+    repeat (200) @(posedge clk);
+    reg_expect(RegSlotStatus, NumSlots - 2, 32'h3FF, "SLOT_STATUS with only the plain reads held");
+    reg_expect(RegStatus, 32'd2, 32'h03FF_03FF, "STATUS with only the plain jobs busy");
+    foreach (fillers[i]) u_chan.release_row(int'(fillers[i].row));
+    wait_jobs(400_000, "stripe_stop_slot plain jobs");
+    foreach (fillers[i]) expect_cpl(fillers[i], StatusOk, StepFirstRead);
+    reg_write(RegSlotReserve, 32'h0008_0008);
+
+    // Run a second stripe on every member context
+    b = submit_stripe(0, group_of(0, Width), 1, 10, OwnGarbage);
+    wait_jobs(600_000, "stripe_stop_slot");
+    expect_cpl(b, StatusOk, StepStripe);
+    require(members_read_of(b) == Width - 1, "every member of the second stripe read");
+    require(members_read_of(a) == read_at_stop, "no member of the failed stripe read later");
+    run = run_of(b);
+    if (run != null) foreach (run.members[k]) seen_ctx[run.members[k].ctx] = 1;
+    require(seen_ctx.size() == MemberCtx, $sformatf(
+            "second stripe used %0d of %0d member contexts", seen_ctx.size(), MemberCtx));
+    finish_stripe("stripe_stop_slot");
+  endtask
+
 endclass

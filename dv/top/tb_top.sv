@@ -849,6 +849,7 @@ module tb_top;
   `KS_STRIPE_TEST(stripe_mix)
   `KS_STRIPE_TEST(stripe_member_crc)
   `KS_STRIPE_TEST(stripe_fairness)
+  `KS_STRIPE_TEST(stripe_stop_slot)
 
   `undef KS_STRIPE_TEST
 
