@@ -66,6 +66,7 @@ tests=(
   "stripe_member_crc 169"
   "stripe_fairness 170"
   "stripe_stop_slot 171"
+  "stripe_late_place 172"
 )
 
 case $build in

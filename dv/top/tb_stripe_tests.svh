@@ -921,4 +921,71 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_stop_slot");
   endtask
 
+  // Wait until a hard decode result has reached the statistics
+  static task wait_hard_decode(input logic [31:0] old_sum, output logic [31:0] new_sum);
+    longint unsigned start;
+    start   = cycle;
+    new_sum = old_sum;
+    while (new_sum == old_sum && cycle - start < 100_000) begin
+      repeat (20) @(posedge clk);
+      reg_read(AddrStatHardIter, new_sum);
+    end
+    require(new_sum != old_sum, "hard decode result counted");
+  endtask
+
+  // Jobs whose budget is spent wait for a recovery place, then finish or go to rebuild
+  static task test_stripe_late_place();
+    localparam int Die = 24;
+    desc_t first, plain, striped;
+    beat_t plane[$];
+    logic [31:0] iter_sum;
+    logic [31:0] iter_next;
+    start_stripe(2);
+    reg_write(AddrRecoveryPerDie, 32'h1);
+    reset_per_die_seen();
+    garbage_plane(get_profile("z32"), plane);
+
+    // Hold the only place of the die with the first job's soft read
+    first = submit(1, "z32", 0, Die, 0, 0);
+    ks_nand_pkg::force_plane(Die, int'(first.row), first.cw_index, first.page_type, plane);
+    u_chan.hold_read(int'(first.row), SoftRead);
+    u_desc.push(first);
+    wait_reads_held(1);
+    note("stripe_late_place: first job holds the place with its soft read held");
+
+    // Start later jobs of the die with a budget of one read
+    reg_write(AddrReadBudget, 32'h1);
+    reg_read(AddrStatHardIter, iter_sum);
+    plain = submit(1, "z32", 1, Die, 0, 0);
+    garbage_plane(get_profile("z32"), plane);
+    ks_nand_pkg::force_plane(Die, int'(plain.row), plain.cw_index, plain.page_type, plane);
+    u_desc.push(plain);
+    wait_hard_decode(iter_sum, iter_next);
+    iter_sum = iter_next;
+    striped  = submit_stripe(0, group_of(0, 3, 1), 0, Die, OwnGarbage);
+    wait_hard_decode(iter_sum, iter_next);
+    note("stripe_late_place: both later jobs failed their first decode and wait for the place");
+    repeat (500) @(posedge clk);
+    require(!done(plain) && !done(striped), "jobs with a spent budget wait for the place");
+    require(jobs[int'(plain.tag)].reads.size() == 1 && jobs[int'(striped.tag)].reads.size() == 1,
+            "waiting jobs made one read each");
+
+    // Let the first job end, so that the place passes to each waiter in turn
+    u_chan.release_row(int'(first.row));
+    wait_jobs(600_000, "stripe_late_place");
+    expect_cpl(first, StatusUncorrectable, StepSoftDecode);
+    expect_cpl(plain, StatusUncorrectable, StepFirstRead);
+    expect_cpl(striped, StatusOk, StepStripe);
+    require(
+        jobs[int'(first.tag)].cpl.reads == 2 && jobs[int'(plain.tag)].cpl.reads == 1 &&
+            jobs[int'(striped.tag)].cpl.reads == 1,
+        "reads of the three jobs");
+    require(jobs[int'(first.tag)].cpl_cycle < jobs[int'(plain.tag)].cpl_cycle,
+            "waiter completes after the job that held the place");
+    require(members_read_of(striped) == 2, "both members of the stripe read");
+    require(recovery_peak(Die) <= 1, "one job of the die in recovery at a time");
+    reg_write(AddrRecoveryPerDie, 32'h4);
+    finish_stripe("stripe_late_place");
+  endtask
+
 endclass

@@ -850,6 +850,7 @@ module tb_top;
   `KS_STRIPE_TEST(stripe_member_crc)
   `KS_STRIPE_TEST(stripe_fairness)
   `KS_STRIPE_TEST(stripe_stop_slot)
+  `KS_STRIPE_TEST(stripe_late_place)
 
   `undef KS_STRIPE_TEST
 
