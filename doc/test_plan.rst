@@ -187,6 +187,10 @@ unless noted.
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
      - Stripe rebuild (``dv/top/tb_stripe_tests.svh``): odd and even widths, 31 and 32 members taking turns through the member contexts, a second failing member, the job's own read failing at the flash, a member that needs recovery, stripe jobs queued, a reload refused while stopped members hold the profile, reset while members read, stripes in random traffic, a member payload whose CRC fails, and ``RECOVERY_PER_DIE`` = 1 with a member on a full die
+   * - ``stripe_stop_slot``
+     - Members stopped while they wait for a staging slot. ``SLOT_RESERVE`` leaves three unreserved slots and no member reserve, and two held plain reads take two of them, so the members of a stripe of ``MEMBER_CTX`` + 1 read one at a time. The first member read is held until every member has made its tracker lookup (seen in ``STAT_TRACKER_HITS`` and ``STAT_TRACKER_MISSES``) and then ends with an error beat, which fails the stripe. The job completes UNCORRECTABLE with its own read only, at most one other member reads, ``SLOT_STATUS`` and ``STATUS`` show only the plain reads still held, and a second stripe then reads every member on every member context and completes OK
+   * - ``stripe_late_place``
+     - ``RECOVERY_PER_DIE`` = 1 while a job holds the place of its die with its soft read held. Two later jobs of the die, started with ``READ_BUDGET`` = 1, fail their first decodes (seen in ``STAT_HARD_ITER``) and must still wait, one plain and one that names a stripe. Once the first job ends UNCORRECTABLE at the soft decode, the plain job completes UNCORRECTABLE after it with one read and the stripe job is rebuilt
 
 Stripe rebuild in the model
 ---------------------------
@@ -630,12 +634,10 @@ behaviours without a test unless the reason says otherwise.
 
    * - Place
      - What is not reached
-   * - ``ks_recovery_step.sv`` lines 161 to 166
-     - A slot grant for a member context that the stripe unit has already stopped
    * - ``ks_recovery_step.sv`` lines 351 to 355, client build only
      - A failed decode of a member context that the stripe unit has already stopped
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
-     - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild
+     - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_postdec.sv`` lines 320 and 321
      - A host verdict and a member verdict offered in the same cycle
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
