@@ -701,7 +701,8 @@ Error log
 ~~~~~~~~~
 
 The error log is a FIFO of 32 entries. When it is full a new entry is lost and
-counted. Units report at most one entry per cycle each. Entries reported in the
+counted in ``ERRLOG_STATUS``, whose lost count stops at its largest value
+(0xFFFF). Units report at most one entry per cycle each. Entries reported in the
 same cycle are logged in this order: intake, staging, profile unit, recovery
 sequencer, post-decode check, stripe rebuild and last the register file's own
 APB entries. When the log has room for only some of them, the first in that
