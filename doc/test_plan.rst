@@ -161,6 +161,8 @@ unless noted.
      - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s
    * - ``timeout_window``
      - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
+   * - ``log_saturate``
+     - The error log filled with 32 entries, then 65,835 more refused accesses (unmapped reads and writes, read-only writes and refused values), so that the lost count of ``ERRLOG_STATUS`` passes its largest value. The count must read 0xFFFF, be cleared by that read and count from zero again, the log must hold the 32 oldest entries in order, and a new entry must be kept once the log is read empty. ``IRQ_STATUS`` must show the overflow without a new entry while the log is full
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
@@ -644,8 +646,6 @@ behaviours without a test unless the reason says otherwise.
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
    * - ``ks_regs.sv`` line 445
      - The default arm of the local register write decode. Read-only writes are refused before it, and whether any other address can reach it has not been analysed in full
-   * - ``ks_regs_log.sv`` line 112, ``cond_then``
-     - Saturation of the lost-entry count of the error log, which needs more lost entries than any test makes
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
 

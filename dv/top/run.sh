@@ -41,6 +41,7 @@ tests=(
   "release_race 122"
   "cpl_backpressure 123"
   "timeout_window 124"
+  "log_saturate 125"
   "rec_regs 140"
   "recovery_bound 141"
   "recovery_bound_2 241 recovery_bound"

@@ -1675,4 +1675,78 @@ class top_tests extends top_env;
     check_idle("cpl_backpressure");
   endtask
 
+  // Make one refused access of the kind picked, without a log expectation
+  static task refused_access(input int unsigned kind, input logic [ApbAddrW-1:0] addr);
+    logic [31:0] rdata;
+    bit slverr;
+    case (kind % 4)
+      0: apb_op(0, addr, '0, rdata, slverr);
+      1: apb_op(1, addr, stim_word(), rdata, slverr);
+      2: apb_op(1, RegId, stim_word(), rdata, slverr);
+      default: apb_op(1, AddrReadBudget, 32'h0, rdata, slverr);
+    endcase
+    if (!slverr) fail($sformatf("apb: refused access of kind %0d at 0x%03x not refused", kind, addr));
+  endtask
+
+  // Error log lost count driven past its largest value
+  static task test_log_saturate();
+    localparam int unsigned LogDepth = 32;
+    localparam int unsigned LostMax = 16'hFFFF;
+    localparam int unsigned PastMax = 300;
+    logic [31:0] data;
+    logic [ApbAddrW-1:0] kept[$];
+    start_block(0);
+    reg_expect(RegErrlogStatus, 32'h0, '1, "ERRLOG_STATUS after reset");
+
+    // Fill the log with reads of distinct unmapped addresses
+    note("log_saturate: filling the log");
+    for (int i = 0; i < int'(LogDepth); i++) begin
+      logic [ApbAddrW-1:0] addr;
+      addr = 12'h400 + 12'(4 * i);
+      refused_access(0, addr);
+      kept.push_back(addr);
+      expect_log(ErrApbUnmapped, {12'b0, addr});
+    end
+    reg_expect(RegErrlogStatus, {16'd0, 16'(LogDepth)}, '1, "ERRLOG_STATUS when full");
+    reg_write(RegIrqStatus, 32'h3);
+    reg_expect(RegIrqStatus, 32'h0, '1, "IRQ_STATUS cleared when full");
+
+    // Lose entries past the largest count, mixing unmapped, read-only and refused-value accesses
+    note($sformatf("log_saturate: losing %0d entries", LostMax + PastMax));
+    for (int unsigned i = 0; i < LostMax + PastMax; i++) begin
+      refused_access(i, 12'h800 + 12'(4 * (i % 512)));
+      if (i % 16384 == 16383) note($sformatf("log_saturate: %0d entries lost so far", i + 1));
+    end
+    reg_expect(RegIrqStatus, 32'h2, '1, "IRQ_STATUS with overflow and no entry added");
+    reg_expect(RegErrlogStatus, {16'(LostMax), 16'(LogDepth)}, '1, "lost count saturated");
+
+    // Check the read cleared the count, and count again from zero
+    reg_expect(RegErrlogStatus, {16'd0, 16'(LogDepth)}, '1, "lost count cleared by the read");
+    for (int i = 0; i < 5; i++) refused_access(i, 12'hC00 + 12'(4 * i));
+    reg_expect(RegErrlogStatus, {16'd5, 16'(LogDepth)}, '1, "lost count after the clear");
+    reg_expect(RegErrlogStatus, {16'd0, 16'(LogDepth)}, '1, "lost count cleared again");
+
+    // Read back the oldest entries in order
+    note("log_saturate: reading the kept entries");
+    foreach (kept[i]) begin
+      reg_read(RegErrlogData, data);
+      on_log_entry(data);
+      if (data !== {12'b0, kept[i], ErrApbUnmapped}) begin
+        fail($sformatf("log: entry %0d reads 0x%08x, expected unmapped read of 0x%03x", i, data,
+                       kept[i]));
+      end
+    end
+    reg_expect(RegErrlogStatus, 32'h0, '1, "ERRLOG_STATUS after draining");
+    reg_expect(RegErrlogData, 32'h0, '1, "ERRLOG_DATA when empty");
+
+    // Check a new entry is kept once there is room
+    reg_write(RegIrqStatus, 32'h3);
+    reg_write_refused(RegId, 32'h0, ErrApbReadOnly, {12'b0, RegId}, "read-only write");
+    reg_expect(RegErrlogStatus, {16'd0, 16'd1}, '1, "ERRLOG_STATUS with one new entry");
+    reg_expect(RegIrqStatus, 32'h1, '1, "IRQ_STATUS after the new entry");
+    drain_log_all();
+    check_log();
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
 endclass

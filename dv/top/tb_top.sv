@@ -799,6 +799,7 @@ module tb_top;
   `KS_TOP_TEST(throughput)
   `KS_TOP_TEST(release_race)
   `KS_TOP_TEST(cpl_backpressure)
+  `KS_TOP_TEST(log_saturate)
 
   `undef KS_TOP_TEST
 
