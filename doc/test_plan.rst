@@ -163,6 +163,8 @@ unless noted.
      - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
    * - ``log_saturate``
      - The error log filled with 32 entries, then 65,835 more refused accesses (unmapped reads and writes, read-only writes and refused values), so that the lost count of ``ERRLOG_STATUS`` passes its largest value. The count must read 0xFFFF, be cleared by that read and count from zero again, the log must hold the 32 oldest entries in order, and a new entry must be kept once the log is read empty. ``IRQ_STATUS`` must show the overflow without a new entry while the log is full
+   * - ``write_map``
+     - A write to each of the 4,096 APB addresses, aligned or not. A writable register gets its own value back and must accept it, and every other write must end with PSLVERR, the log entry that the register map names (``ErrApbUnmapped`` with the write bit, ``ErrApbReadOnly``, or ``ErrProfileState`` for an entry with no load open) and no change to any register, which is checked against a snapshot of every readable register after each 512 addresses. A write to ``ERRLOG_DATA`` must not pop the head, and a write to ``ERRLOG_STATUS`` must not clear the lost count. ``PROF_CMD`` and ``LLR_DATA`` are left out, because a write to them acts
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
@@ -645,7 +647,7 @@ behaviours without a test unless the reason says otherwise.
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
    * - ``ks_regs.sv`` line 445
-     - The default arm of the local register write decode. Read-only writes are refused before it, and whether any other address can reach it has not been analysed in full
+     - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
 

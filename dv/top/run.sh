@@ -42,6 +42,7 @@ tests=(
   "cpl_backpressure 123"
   "timeout_window 124"
   "log_saturate 125"
+  "write_map 126"
   "rec_regs 140"
   "recovery_bound 141"
   "recovery_bound_2 241 recovery_bound"

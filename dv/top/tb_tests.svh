@@ -1749,4 +1749,155 @@ class top_tests extends top_env;
     reg_write(RegIrqStatus, 32'h3);
   endtask
 
+  // Answer that the register map gives a write to an address
+  typedef enum int {
+    MapUnmapped,
+    MapReadOnly,
+    MapWritable,
+    MapProfile
+  } map_kind_e;
+
+  static function map_kind_e map_kind(logic [ApbAddrW-1:0] addr);
+    if (addr[1:0] != 2'b00) return MapUnmapped;
+    if (addr >= AddrRetryTable && addr < AddrRetryTable + 12'h080) return MapWritable;
+    if (addr >= AddrStatCplBase && addr < AddrStatCplBase + 12'h018) return MapReadOnly;
+    if (addr >= AddrStatStepBase && addr < AddrStatStepBase + 12'h01C) return MapReadOnly;
+    if (addr >= AddrStatReads && addr <= AddrStatTimeouts) return MapReadOnly;
+    case (addr)
+      AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus, AddrProfStatus,
+          AddrProfValid, AddrTrackerStatus, AddrErrlogData, AddrErrlogStatus:
+      return MapReadOnly;
+      AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0, AddrHardThresh1,
+          AddrSoftCtrl, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrReadBudget,
+          AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie, AddrSoftRead,
+          AddrTrackerCtrl, AddrTrackerSplit, AddrStatClear:
+      return MapWritable;
+      AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: return MapProfile;
+      default: return MapUnmapped;
+    endcase
+  endfunction
+
+  // Read every mapped register whose value holds while the block is idle
+  static task map_snapshot(output logic [31:0] values[logic [ApbAddrW-1:0]]);
+    values.delete();
+    for (int a = 0; a < 4096; a += 4) begin
+      logic [ApbAddrW-1:0] addr;
+      addr = ApbAddrW'(a);
+      if (map_kind(addr) == MapUnmapped || addr == AddrErrlogData || addr == AddrErrlogStatus ||
+          addr == AddrIrqStatus || addr == AddrProfCmd || addr == AddrLlrData) begin
+        continue;
+      end
+      reg_read(addr, values[addr]);
+    end
+  endtask
+
+  static task map_compare(input logic [31:0] saved[logic [ApbAddrW-1:0]], input string what);
+    logic [31:0] now[logic [ApbAddrW-1:0]];
+    map_snapshot(now);
+    foreach (saved[addr]) begin
+      if (now[addr] !== saved[addr]) begin
+        fail($sformatf("apb: register 0x%03x reads 0x%08x %s, 0x%08x before", addr, now[addr],
+                       what, saved[addr]));
+      end
+    end
+  endtask
+
+  // A write to every APB address, with the answer the register map gives it
+  static task test_write_map();
+    logic [31:0] saved[logic [ApbAddrW-1:0]];
+    logic [31:0] data;
+    int unsigned refused = 0;
+    int unsigned accepted = 0;
+    int unsigned skipped = 0;
+    longint unsigned start;
+    start_block(0);
+
+    // Let the tracker sweep after reset end, so that TRACKER_STATUS holds
+    start = cycle;
+    do reg_read(AddrTrackerStatus, data); while (data[0] && cycle - start < 5000);
+    require(data == 32'h0, "TRACKER_STATUS clear before the sweep");
+    map_snapshot(saved);
+    note($sformatf("write_map: %0d registers in the snapshot", saved.size()));
+
+    // Sweep every address. Writable registers get their own value back, and every other write is
+    // refused with its log entry and changes nothing.
+    for (int a = 0; a < 4096; a++) begin
+      logic [ApbAddrW-1:0] addr;
+      addr = ApbAddrW'(a);
+      case (map_kind(addr))
+        MapUnmapped: begin
+          reg_write_refused(addr, stim_word(), ErrApbUnmapped, {11'b0, 1'b1, addr}, "unmapped write");
+          refused++;
+        end
+        MapReadOnly: begin
+          if (addr == AddrErrlogData || addr == AddrErrlogStatus) begin
+            reg_write_refused(addr, stim_word(), ErrApbReadOnly, {12'b0, addr}, "read-only write");
+          end else begin
+            reg_read(addr, data);
+            reg_write_refused(addr, ~data, ErrApbReadOnly, {12'b0, addr}, "read-only write");
+            reg_expect(addr, data, '1, "read-only register after a refused write");
+          end
+          refused++;
+        end
+        MapWritable: begin
+          if (addr == AddrIrqStatus || addr == AddrStatClear) data = 32'h0;
+          else reg_read(addr, data);
+          reg_write(addr, data);
+          if (addr != AddrIrqStatus) reg_expect(addr, data, '1, "register written with its value");
+          accepted++;
+        end
+        default: begin
+          // Leave the profile commands and LLR data to their own tests, because they act
+          if (addr == AddrProfEntry) begin
+            reg_write_refused(addr, 32'h0, ErrProfileState, 24'h0, "entry with no load open");
+            saved[AddrProfStatus] |= 32'h20;
+            reg_expect(AddrProfStatus, saved[AddrProfStatus], '1, "failed bit of a refused entry");
+            refused++;
+          end else if (addr == AddrProfGeom || addr == AddrLlrAddr) begin
+            reg_read(addr, data);
+            reg_write(addr, data);
+            reg_expect(addr, data, '1, "register written with its value");
+            accepted++;
+          end else begin
+            skipped++;
+          end
+        end
+      endcase
+      if (a % 24 == 23) drain_log();
+      if (a % 512 == 511) begin
+        drain_log_all();
+        check_log();
+        map_compare(saved, $sformatf("after the writes up to 0x%03x", addr));
+        note($sformatf("write_map: swept to 0x%03x, %0d refused, %0d accepted", addr, refused,
+                       accepted));
+      end
+    end
+    note($sformatf("write_map: %0d writes refused, %0d accepted, %0d left to other tests",
+                   refused, accepted, skipped));
+
+    // Check a write to ERRLOG_DATA leaves the head in place
+    note("write_map: ERRLOG_DATA and ERRLOG_STATUS writes");
+    reg_expect(RegErrlogStatus, 32'h0, '1, "ERRLOG_STATUS empty");
+    refused_access(0, 12'hFFC);
+    refused_access(1, AddrErrlogData);
+    reg_expect(RegErrlogStatus, {16'd0, 16'd2}, '1, "ERRLOG_STATUS after the ERRLOG_DATA write");
+    reg_expect(RegErrlogData, {12'b0, 12'hFFC, ErrApbUnmapped}, '1, "head kept by the write");
+    reg_expect(RegErrlogData, {12'b0, AddrErrlogData, ErrApbReadOnly}, '1, "ERRLOG_DATA write");
+
+    // Check a write to ERRLOG_STATUS keeps the lost count, its own entry being lost too
+    for (int i = 0; i < 35; i++) begin
+      logic [ApbAddrW-1:0] addr;
+      addr = 12'h400 + 12'(4 * i);
+      refused_access(0, addr);
+      if (i < 32) expect_log(ErrApbUnmapped, {12'b0, addr});
+    end
+    refused_access(1, AddrErrlogStatus);
+    reg_expect(RegErrlogStatus, {16'd4, 16'd32}, '1, "lost count kept by the ERRLOG_STATUS write");
+    reg_expect(RegErrlogStatus, {16'd0, 16'd32}, '1, "lost count cleared by the read");
+    drain_log_all();
+    check_log();
+    map_compare(saved, "at the end");
+    reg_write(RegIrqStatus, 32'h3);
+  endtask
+
 endclass

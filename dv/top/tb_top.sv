@@ -800,6 +800,7 @@ module tb_top;
   `KS_TOP_TEST(release_race)
   `KS_TOP_TEST(cpl_backpressure)
   `KS_TOP_TEST(log_saturate)
+  `KS_TOP_TEST(write_map)
 
   `undef KS_TOP_TEST
 
