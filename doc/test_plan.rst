@@ -191,6 +191,8 @@ unless noted.
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
      - Stripe rebuild (``dv/top/tb_stripe_tests.svh``): odd and even widths, 31 and 32 members taking turns through the member contexts, a second failing member, the job's own read failing at the flash, a member that needs recovery, stripe jobs queued, a reload refused while stopped members hold the profile, reset while members read, stripes in random traffic, a member payload whose CRC fails, and ``RECOVERY_PER_DIE`` = 1 with a member on a full die
+   * - ``stripe_verdicts``
+     - Eight rounds of stripes of 32, 31, 32 and 16 members (32 stripe jobs), with up to 2 x ``MEMBER_CTX`` host jobs kept in flight until every stripe job has completed, a shorter channel latency and write responses delayed by 1 to 60 cycles, so that the verdicts of written and member payloads meet at the post-decode check. Every job must complete OK. A monitor in ``dv/top/tb_top.sv`` watches the verdict merge inside ``ks_postdec`` in every test and fails when the verdicts taken at two meetings in a row are of the same kind, because the specification makes them alternate. The test prints the number of meetings
 
 Stripe rebuild in the model
 ---------------------------
@@ -640,8 +642,6 @@ behaviours without a test unless the reason says otherwise.
      - A failed decode of a member context that the stripe unit has already stopped
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild
-   * - ``ks_postdec.sv`` lines 320 and 321
-     - A host verdict and a member verdict offered in the same cycle
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717

@@ -67,6 +67,7 @@ tests=(
   "stripe_mix 168"
   "stripe_member_crc 169"
   "stripe_fairness 170"
+  "stripe_verdicts 175"
 )
 
 case $build in

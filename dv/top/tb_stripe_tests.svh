@@ -826,4 +826,78 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_fairness");
   endtask
 
+  // Member verdicts of wide stripes among a steady stream of host payloads
+  static task test_stripe_verdicts();
+    localparam int Rounds = 8;
+    localparam int HostLimit = 2 * MemberCtx;
+    int widths[4] = '{32, 31, 32, 16};
+    int nth[4] = '{0, 0, 1, 0};
+    desc_t stripes[$];
+    desc_t host_open[$];
+    int from;
+    int hosts;
+    bit running;
+    longint unsigned meets_before;
+    start_stripe(2);
+
+    // Shorten the reads and spread the write responses, so that host verdicts land at any
+    // distance from the member verdicts
+    u_chan.latency_min = '{60, 120};
+    u_chan.latency_max = '{240, 360};
+    u_mem.b_delay_max = 60;
+    log_drain_on = 1;
+    from = first_tag();
+    meets_before = verdict_meets;
+
+    // Queue the stripe jobs, whose own reads end in an error beat
+    for (int r = 0; r < Rounds; r++) begin
+      foreach (widths[w]) begin
+        int index;
+        int first;
+        index = stim_range(widths[w] - 1);
+        first = stim_range(int'(NumDies) - widths[w]);
+        stripes.push_back(submit_stripe(0, group_of(0, widths[w], nth[w]), index, first,
+                                        OwnErrorBeat));
+      end
+    end
+
+    // Keep a few host jobs in flight until every stripe job has completed. Too many would take
+    // the decoders from the members and make member payloads rare.
+    hosts   = 0;
+    running = 1;
+    while (running) begin
+      for (int i = 0; i < host_open.size(); i++) begin
+        if (done(host_open[i])) begin
+          host_open.delete(i);
+          i--;
+        end
+      end
+      if (host_open.size() < HostLimit) begin
+        host_open.push_back(submit(1, "z32", hosts));
+        hosts++;
+        if (hosts % 500 == 0) begin
+          note($sformatf("stripe_verdicts: %0d host jobs queued, %0d verdict meetings so far", hosts,
+                         verdict_meets - meets_before));
+        end
+      end else begin
+        @(posedge clk);
+      end
+      running = 0;
+      foreach (stripes[i]) if (!done(stripes[i])) running = 1;
+    end
+    wait_jobs(600_000, "stripe_verdicts");
+    foreach (stripes[i]) expect_cpl(stripes[i], StatusOk, StepStripe);
+    require(count_where(from, first_tag(), StatusOk) == first_tag() - from, "every job OK");
+    note($sformatf(
+         "stripe_verdicts: %0d stripes, %0d host jobs, %0d member reads, %0d host and member verdicts met",
+         stripes.size(),
+         hosts,
+         ks_ref_stripe_pkg::members_read,
+         verdict_meets - meets_before
+         ));
+    u_mem.b_delay_max = 12;
+    log_drain_on = 0;
+    finish_stripe("stripe_verdicts");
+  endtask
+
 endclass

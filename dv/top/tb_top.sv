@@ -323,6 +323,39 @@ module tb_top;
     end
   end
 
+  // Watch the post-decode check merge the verdicts of written and member payloads. Each time
+  // both wait, the verdict taken must be of the other kind than at the last such meeting.
+  longint unsigned verdict_meets = 0;
+`ifndef KS_GATE
+  bit verdict_meet_seen = 0;
+  bit verdict_meet_taken = 0;
+  bit verdict_last_member = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_meet_seen  <= 0;
+      verdict_meet_taken <= 0;
+    end else begin
+      if (verdict_meet_taken) begin
+        automatic bit member = int'(u_dut.u_ldpc.u_postdec.verd_o.ctx) >= int'(HostCtx);
+        if (!u_dut.u_ldpc.u_postdec.verd_valid_o) begin
+          fail("postdec: no verdict offered after host and member verdicts met");
+        end else if (verdict_meet_seen && member == verdict_last_member) begin
+          fail($sformatf("postdec: %s verdict taken at two meetings in a row",
+                         member ? "member" : "host"));
+        end
+        verdict_last_member <= member;
+        verdict_meet_seen   <= 1;
+      end
+      verdict_meet_taken <= u_dut.u_ldpc.u_postdec.verd_free &&
+          u_dut.u_ldpc.u_postdec.host_verd_valid && u_dut.u_ldpc.u_postdec.member_verd_valid;
+      if (u_dut.u_ldpc.u_postdec.verd_free && u_dut.u_ldpc.u_postdec.host_verd_valid &&
+          u_dut.u_ldpc.u_postdec.member_verd_valid) begin
+        verdict_meets++;
+      end
+    end
+  end
+`endif
+
   // Stop a hung test
   longint unsigned watchdog_limit = 2_000_000;
   always @(posedge clk) begin
@@ -851,6 +884,7 @@ module tb_top;
   `KS_STRIPE_TEST(stripe_mix)
   `KS_STRIPE_TEST(stripe_member_crc)
   `KS_STRIPE_TEST(stripe_fairness)
+  `KS_STRIPE_TEST(stripe_verdicts)
 
   `undef KS_STRIPE_TEST
 
