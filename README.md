@@ -295,10 +295,11 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Nine uncovered places are
-  listed as gaps in the test plan, two of them (a default arm of the intake
-  and a staging request for no slots) unreachable in the block and the others
-  without a test that reaches them. Four kinds of place are
+  stripe unit is always ready in the block. Seven uncovered places are
+  listed as gaps in the test plan, three of them (a default arm of the intake,
+  a staging request for no slots and the default arm of the register write
+  decode) unreachable in the block and the others without a test that reaches
+  them. Four kinds of place are
   excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
   functions that run only at elaboration, the hard decoder's arms that end in
   a return (Verilator never counts them), default arms of cases that name
