@@ -161,6 +161,10 @@ unless noted.
      - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s
    * - ``timeout_window``
      - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
+   * - ``log_saturate``
+     - The error log filled with 32 entries, then 65,835 more refused accesses (unmapped reads and writes, read-only writes and refused values), so that the lost count of ``ERRLOG_STATUS`` passes its largest value. The count must read 0xFFFF, be cleared by that read and count from zero again, the log must hold the 32 oldest entries in order, and a new entry must be kept once the log is read empty. ``IRQ_STATUS`` must show the overflow without a new entry while the log is full
+   * - ``write_map``
+     - A write to each of the 4,096 APB addresses, aligned or not. A writable register gets its own value back and must accept it, and every other write must end with PSLVERR, the log entry that the register map names (``ErrApbUnmapped`` with the write bit, ``ErrApbReadOnly``, or ``ErrProfileState`` for an entry with no load open) and no change to any register, which is checked against a snapshot of every readable register after each 512 addresses. A write to ``ERRLOG_DATA`` must not pop the head, and a write to ``ERRLOG_STATUS`` must not clear the lost count. ``PROF_CMD`` and ``LLR_DATA`` are left out, because a write to them acts
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``
@@ -191,6 +195,8 @@ unless noted.
      - Members stopped while they wait for a staging slot. ``SLOT_RESERVE`` leaves three unreserved slots and no member reserve, and two held plain reads take two of them, so the members of a stripe of ``MEMBER_CTX`` + 1 read one at a time. The first member read is held until every member has made its tracker lookup (seen in ``STAT_TRACKER_HITS`` and ``STAT_TRACKER_MISSES``) and then ends with an error beat, which fails the stripe. The job completes UNCORRECTABLE with its own read only, at most one other member reads, ``SLOT_STATUS`` and ``STATUS`` show only the plain reads still held, and a second stripe then reads every member on every member context and completes OK
    * - ``stripe_late_place``
      - ``RECOVERY_PER_DIE`` = 1 while a job holds the place of its die with its soft read held. Two later jobs of the die, started with ``READ_BUDGET`` = 1, fail their first decodes (seen in ``STAT_HARD_ITER``) and must still wait, one plain and one that names a stripe. Once the first job ends UNCORRECTABLE at the soft decode, the plain job completes UNCORRECTABLE after it with one read and the stripe job is rebuilt
+   * - ``stripe_verdicts``
+     - Eight rounds of stripes of 32, 31, 32 and 16 members (32 stripe jobs), with up to 2 x ``MEMBER_CTX`` host jobs kept in flight until every stripe job has completed, a shorter channel latency and write responses delayed by 1 to 60 cycles, so that the verdicts of written and member payloads meet at the post-decode check. Every job must complete OK. A monitor in ``dv/top/tb_top.sv`` watches the verdict merge inside ``ks_postdec`` in every test and fails when the verdicts taken at two meetings in a row are of the same kind, because the specification makes them alternate. The test prints the number of meetings
 
 Stripe rebuild in the model
 ---------------------------
@@ -638,16 +644,12 @@ behaviours without a test unless the reason says otherwise.
      - A failed decode of a member context that the stripe unit has already stopped
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
-   * - ``ks_postdec.sv`` lines 320 and 321
-     - A host verdict and a member verdict offered in the same cycle
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
    * - ``ks_regs.sv`` line 445
-     - The default arm of the local register write decode. Read-only writes are refused before it, and whether any other address can reach it has not been analysed in full
-   * - ``ks_regs_log.sv`` line 112, ``cond_then``
-     - Saturation of the lost-entry count of the error log, which needs more lost entries than any test makes
+     - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
 

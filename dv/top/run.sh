@@ -41,6 +41,8 @@ tests=(
   "release_race 122"
   "cpl_backpressure 123"
   "timeout_window 124"
+  "log_saturate 125"
+  "write_map 126"
   "rec_regs 140"
   "recovery_bound 141"
   "recovery_bound_2 241 recovery_bound"
@@ -67,6 +69,7 @@ tests=(
   "stripe_fairness 170"
   "stripe_stop_slot 171"
   "stripe_late_place 172"
+  "stripe_verdicts 175"
 )
 
 case $build in
