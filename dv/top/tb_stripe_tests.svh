@@ -986,6 +986,8 @@ class stripe_tests extends top_tests;
     require(recovery_peak(Die) <= 1, "one job of the die in recovery at a time");
     reg_write(AddrRecoveryPerDie, 32'h4);
     finish_stripe("stripe_late_place");
+  endtask
+
   // Member verdicts of wide stripes among a steady stream of host payloads
   static task test_stripe_verdicts();
     localparam int Rounds = 8;
