@@ -349,7 +349,7 @@ Coverage results
 ----------------
 
 The figures below come from the ``make test`` and ``make coverage`` of a
-clean-clone ``.ci/run`` on 8fd6634 (5,848 checks passed, no test failing
+clean-clone ``.ci/run`` on ba67bc8 (5,869 checks passed, no test failing
 outside ``dv/top/known_failing.txt``). The ``valley_start`` test and the
 finish queue testbench are part of that run. Each top-level test is limited to 900 s of CPU
 time, so a loaded machine does not cut a run short.
@@ -363,13 +363,13 @@ time, so a loaded machine does not cut a run short.
      - Excluded lines
      - Excluded branches
    * - Enterprise
-     - 4,580 of 4,598 (99.61 %)
-     - 1,562 of 1,577 (99.05 %)
+     - 4,594 of 4,598 (99.91 %)
+     - 1,572 of 1,577 (99.68 %)
      - 75
      - 13
    * - Client
-     - 4,577 of 4,600 (99.50 %)
-     - 1,561 of 1,577 (98.99 %)
+     - 4,591 of 4,600 (99.80 %)
+     - 1,571 of 1,577 (99.62 %)
      - 73
      - 13
 
@@ -633,7 +633,11 @@ reported by ``make coverage`` without failing it.
 
 The lines and branches below stay uncovered in the run of ``make test``
 measured under `Coverage results`_, in both builds unless noted. They are real
-behaviours without a test unless the reason says otherwise.
+behaviours without a test unless the reason says otherwise. That run also left
+``ks_postdec.sv`` lines 320 and 321 and ``ks_regs_log.sv`` line 112 uncovered.
+The top-level tests ``stripe_verdicts`` and ``log_saturate``, added after it,
+reach them in both builds, as read from the coverage data of those two tests
+alone, so they are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -890,8 +894,8 @@ on a machine shared with other builds (load average 14 to 27 on 8 cores), took
 and reported m24 as waived. m16 and m23 took about 350 s each to build there,
 because each of their faults removes a signal and the top was rebuilt on two
 cores. After that run m33 and m35 left the table. The clean-clone run of
-``.ci/run`` on 8fd6634, with three cores beside two layouts, killed all 31
-other rows and reported m24 as waived, with ``make mutants`` taking 788 s. The
+``.ci/run`` on ba67bc8, with five cores beside a layout, killed all 31
+other rows and reported m24 as waived, with ``make mutants`` taking 676 s. The
 run time of ``make mutants`` on 8 idle cores was not measured.
 
 m24 is the only waiver. It resets the read data register to all ones instead

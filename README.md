@@ -119,7 +119,7 @@ requirements' four targets.
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.61% of lines, 99.05% of branches; client 99.50%, 98.99%; 47 named cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.68% of branches; client 99.80%, 99.62%; 47 named cover points hit, on ba67bc8 | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
@@ -336,9 +336,11 @@ found by a probe or a review, with its reason.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
 - A clean-clone run of `.ci/run` with an empty HOME passed every target on
-  8fd6634 (`make lint`, `make elab`, `make test` with 5,848 checks,
+  ba67bc8 (`make lint`, `make elab`, `make test` with 5,869 checks,
   `make coverage`, `make formal` with 8 of 8 proofs and `make mutants` with
-  31 rows killed and m24 waived). It took 3,844 s, because it ran with three
-  cores for the tests beside two layouts. The CI run of 63e2a54, whose RTL
-  and tests are the same, took 1,766 s on 8 cores, within the 30-minute aim
-  by a small margin.
+  31 rows killed and m24 waived). It took 2,768 s, because it ran with five
+  cores for the tests beside a layout. Later commits add the top-level tests
+  `stripe_verdicts`, `log_saturate` and `write_map`, a monitor of the
+  post-decode verdict merge and one sentence of the specification. The CI
+  run of 63e2a54 took 1,766 s on 8 cores, within the 30-minute aim by a small
+  margin, and this release's tests add to that time.
