@@ -107,8 +107,11 @@ write the generated profiles and codewords in `dv/tests/cases/` again.
 ## Measured results
 
 Each figure comes from the make target named beside it. The RTL of this
-release is that of d21f18a, and a figure taken on an earlier commit names that
-commit. Targets are the requirements' figures. The first four rows are the
+release is that of d21f18a with two later changes, the checks of the build
+wrappers (49b42f0) and a fix of the soft decoder's circulant list copy
+(cdc8e6c), and a figure taken on an earlier commit names that commit. The
+wrapper checks add no logic, and the fix adds one term to the copy's valid
+bit, so no synthesis or layout figure was taken again for them. Targets are the requirements' figures. The first four rows are the
 requirements' four targets.
 
 | Figure | Target | Measured | Make target |

@@ -117,7 +117,9 @@ target, and `make synth` has not been run end to end.
 | `ks_ldpc_ent` linked whole | `make syn-ent-link` | 63e2a54 | 1,773,042 | 668 | +550.4 | 241,161 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
-The rows taken on 63e2a54 hold the RTL of this release. The register,
+The rows taken on 63e2a54 hold the RTL of this release, except that the soft
+decoder's circulant list copy gained one term in its valid bit afterwards
+(cdc8e6c), which was not synthesized again. The register,
 intake, post-decode, stripe, profile and tracker rows were taken on 8a1eb0a or
 e79d039. The only later RTL change that reaches these units is in the RAM
 branch of `ks_fifo`, and the RTL of every unit is the same on e79d039 and
