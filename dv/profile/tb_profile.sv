@@ -551,21 +551,27 @@ module tb_profile;
     u_reset.release_now();
   endtask
 
-  // Fetch every loaded profile and a few empty ones with backpressure
-  task automatic test_list();
+  // Load the largest profile in the last slot and random ones from slot 0
+  task automatic load_random_set(int unsigned count, output int unsigned loaded[$]);
     geom_t geom;
     entry_t entries[$];
-    int unsigned loaded[$];
-
-    $display("[%0d] list: loading profiles", cycle);
+    loaded.delete();
     random_code(1'b1, geom, entries);
     load_profile(NumProfiles - 1, geom, entries, 1'b1);
     loaded.push_back(NumProfiles - 1);
-    for (int unsigned p = 0; p < 6; p++) begin
+    for (int unsigned p = 0; p < count; p++) begin
       random_code(1'b0, geom, entries);
       load_profile(p, geom, entries, 1'b1);
       loaded.push_back(p);
     end
+  endtask
+
+  // Fetch every loaded profile and a few empty ones with backpressure
+  task automatic test_list();
+    int unsigned loaded[$];
+
+    $display("[%0d] list: loading profiles", cycle);
+    load_random_set(6, loaded);
 
     // Fetch at full rate and check the beat timing
     $display("[%0d] list: full-rate fetches", cycle);
@@ -648,14 +654,7 @@ module tb_profile;
     int unsigned loaded[$];
 
     $display("[%0d] map: loading profiles", cycle);
-    random_code(1'b1, geom, entries);
-    load_profile(NumProfiles - 1, geom, entries, 1'b1);
-    loaded.push_back(NumProfiles - 1);
-    for (int unsigned p = 0; p < 5; p++) begin
-      random_code(1'b0, geom, entries);
-      load_profile(p, geom, entries, 1'b1);
-      loaded.push_back(p);
-    end
+    load_random_set(5, loaded);
 
     // Hold the port after each request so that beats arrive while it is full
     $display("[%0d] map: fetches with the port held after the request", cycle);
