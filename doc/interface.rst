@@ -120,14 +120,46 @@ must hold its payload stable while valid is high and ready is low.
      - in
      - 1, 1, 256, 1, 17
      - Flash data, AXI4-Stream (``flash_user_t`` on tuser)
+   * - ``pdesc_valid_i``, ``pdesc_ready_o``, ``pdesc_i``
+     - in
+     - 1, 1, 119
+     - Program descriptor stream (``prog_desc_t``)
+   * - ``pcpl_valid_o``, ``pcpl_ready_i``, ``pcpl_o``
+     - out
+     - 1, 1, 50
+     - Program completion stream (``prog_cpl_t``)
+   * - ``arid_o``, ``araddr_o``, ``arlen_o``, ``arsize_o``, ``arburst_o``, ``arcache_o``, ``arprot_o``, ``arvalid_o``
+     - out
+     - 4, 64, 8, 3, 2, 4, 3, 1
+     - AXI4 read address
+   * - ``arready_i``
+     - in
+     - 1
+     -
+   * - ``rid_i``, ``rdata_i``, ``rresp_i``, ``rlast_i``, ``rvalid_i``
+     - in
+     - 4, 256, 2, 1, 1
+     - AXI4 read data
+   * - ``rready_o``
+     - out
+     - 1
+     -
+   * - ``preq_valid_o``, ``preq_ready_i``, ``preq_o``
+     - out
+     - 1, 1, 59
+     - Program request stream (``prog_req_t``)
+   * - ``pd_tvalid_o``, ``pd_tready_i``, ``pd_tdata_o``, ``pd_tlast_o``
+     - out
+     - 1, 1, 256, 1
+     - Program data, AXI4-Stream
    * - ``irq_o``
      - out
      - 1
      - Interrupt, level
 
 The AXI4 master drives ``awid_o`` = 0, ``awsize_o`` = 5 (32 bytes),
-``awburst_o`` = INCR, ``awcache_o`` = 0011 and ``awprot_o`` = 000. It has no
-read channels.
+``awburst_o`` = INCR, ``awcache_o`` = 0011 and ``awprot_o`` = 000. Its read
+channels serve the program path (see `Program path`_).
 
 Job descriptor
 ~~~~~~~~~~~~~~
@@ -450,7 +482,7 @@ that is not a multiple of four is unmapped.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CAP0``
@@ -466,12 +498,12 @@ that is not a multiple of four is unmapped.
      - ``CAP2``
      - RO
      - build
-     - 8:0 ``NUM_DIES``, 20:16 profiles (16)
+     - 8:0 ``NUM_DIES``, 20:16 profiles (16), 24 ``PROGRAM``: the program path is present (1)
    * - 0x014
      - ``CONTROL``
      - RW
      - 0x00000001
-     - 0 ``ENABLE``: descriptors are accepted while set
+     - 0 ``ENABLE``: descriptors and program descriptors are accepted while set
    * - 0x018
      - ``STATUS``
      - RO
@@ -517,6 +549,11 @@ that is not a multiple of four is unmapped.
      - RO
      - 0
      - 15:0 profile valid, 31:16 profile use count not zero
+   * - 0x054
+     - ``PROF_ENCODABLE``
+     - RO
+     - 0
+     - 15:0 profile encodable (see `Encodable profiles`_)
    * - 0x060
      - ``LLR_ADDR``
      - RW
@@ -637,7 +674,7 @@ recovery, retry table and tracker registers may also come at any time, and
 each unit applies them as its own section states.
 
 ``PROF_CMD``, ``PROF_GEOM``, ``PROF_ENTRY``, ``PROF_STATUS``, ``PROF_VALID``,
-``LLR_ADDR`` and ``LLR_DATA`` accesses are completed by the profile unit, so
+``PROF_ENCODABLE``, ``LLR_ADDR`` and ``LLR_DATA`` accesses are completed by the profile unit, so
 they take a few more wait states. Two cases take longer, because the profile
 unit clears a table first. The first ``LLR_DATA`` access after reset waits for
 the LLR table to be cleared, up to 520 cycles. The first ``PROF_ENTRY`` after an
@@ -658,7 +695,7 @@ at that edge.
 A sum counter adds the whole value of each result and saturates when the sum
 would pass the largest value. A soft read request is counted in both
 ``STAT_READS`` and ``STAT_SOFT_READS``. Addresses from 0x300 to 0x3FC that
-name no counter, such as 0x318 or 0x33C, are unmapped.
+name no counter, such as 0x318, 0x33C or 0x37C, are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -693,6 +730,9 @@ name no counter, such as 0x318 or 0x33C, are unmapped.
    * - 0x364
      - ``STAT_TIMEOUTS``
      - Read timeouts
+   * - 0x370 + 4s
+     - ``STAT_PROG_CPL``
+     - Program completions with status s (0 to 2), at the completion handshake
    * - 0x3F0
      - ``STAT_CLEAR``
      - Write only, reads 0
@@ -704,8 +744,8 @@ The error log is a FIFO of 32 entries. When it is full a new entry is lost and
 counted in ``ERRLOG_STATUS``, whose lost count stops at its largest value
 (0xFFFF). Units report at most one entry per cycle each. Entries reported in the
 same cycle are logged in this order: intake, staging, profile unit, recovery
-sequencer, post-decode check, stripe rebuild and last the register file's own
-APB entries. When the log has room for only some of them, the first in that
+sequencer, post-decode check, stripe rebuild, encoder and last the register
+file's own APB entries. When the log has room for only some of them, the first in that
 order are kept.
 
 .. list-table::
@@ -734,13 +774,16 @@ order are kept.
      - context (8:0), bresp (17:16)
    * - 0x07
      - ``ErrDescriptor``
-     - descriptor tag (15:0), cause (18:16): 1 profile, 2 die, 3 alignment, 4 stripe
+     - descriptor tag (15:0), cause (18:16): 1 profile, 2 die, 3 alignment, 4 stripe, 5 not encodable; program descriptor (19)
    * - 0x08
      - ``ErrStripeMembers``
      - context of the stripe job (8:0)
    * - 0x09
      - ``ErrRebuildCrc``
      - context of the stripe job (8:0)
+   * - 0x0A
+     - ``ErrProgRead``
+     - program tag (15:0), ``rresp_i`` of the first failing beat (17:16)
    * - 0x10
      - ``ErrProfileBusy``
      - profile (3:0)
@@ -860,15 +903,21 @@ through a synchronizer inside the top, so the block leaves reset two cycles
 after ``rst_ni`` rises. Reset discards every job, profile, LLR entry, error log
 entry and register setting. While reset is asserted, and until the logic behind
 each port has left reset, ``desc_ready_o``, ``fd_tready_o``, ``cpl_valid_o``,
-``freq_valid_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o`` and ``pready_o`` are
-low. A descriptor or APB access presented in the first cycle after reset waits
-until it is accepted.
+``freq_valid_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o``, ``pready_o``,
+``pdesc_ready_o``, ``pcpl_valid_o``, ``arvalid_o``, ``rready_o``,
+``preq_valid_o`` and ``pd_tvalid_o`` are low. A descriptor, program
+descriptor or APB access presented in the first cycle after reset waits until
+it is accepted.
 
 The channel sequencers' queue of this block's reads and the AXI write path are
 in the block's reset domain. When the block is reset, the channel sequencers
 drop every read of this block that has not been fully returned, and the AXI
 path drops every write burst in flight, so no beat or response issued before a
-reset arrives after it.
+reset arrives after it. The channel sequencers' queue of this block's program
+requests and the AXI read path are in the same domain. A reset discards every
+program job. The channel sequencers drop every program request and every
+plane that they have not taken whole, and the AXI path drops every read burst
+in flight, so no R beat of a burst requested before a reset arrives after it.
 
 A read times out when it has not ended after more than ``READ_TIMEOUT`` whole
 periods of 1,024 cycles from its request handshake. The timeout is detected by
@@ -890,6 +939,211 @@ or error beat arrives. Beats of such an abandoned read are dropped. A context
 held this way is counted in ``STATUS``. A read that never ends holds its context
 until reset. This keeps a late plane from being taken as the read of a later
 job on the same context, whose read tag could match.
+
+Program path
+------------
+
+The program path encodes payloads for the flash program operation. You give
+it a program descriptor naming a profile and the source address of a data
+part in buffer memory. The encoder reads the data part over the AXI4 read
+channels, appends its CRC-32 to form the payload, computes the parity of the
+codeword, and sends the codeword to the channel sequencers as a program
+request followed by a plane on the program data stream. A program completion
+returns for every descriptor. The program path shares the profile table, the
+register file, the error log, the clock and the reset with the read path, and
+it uses no context, staging slot or tracker entry.
+
+Program descriptor and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``prog_desc_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - Returned in the completion and the program request
+   * - ``profile``
+     - 4
+     - Code profile, which must be valid and encodable
+   * - ``src``
+     - 64
+     - Byte address of the data part in buffer memory, a multiple of 32
+   * - ``die``
+     - 7
+     - Die to program, below ``NUM_DIES``
+   * - ``row``
+     - 24
+     - Row address, passed to the program request
+   * - ``cw_index``
+     - 2
+     - Codeword index within the page, passed to the program request
+   * - ``page_type``
+     - 2
+     - Page type, passed to the program request
+
+.. list-table:: ``prog_cpl_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - The descriptor's tag
+   * - ``status``
+     - 2
+     - ``prog_status_e``: 0 OK, 1 DESC_ERROR, 2 READ_ERROR
+   * - ``crc``
+     - 32
+     - For OK, the CRC-32 placed in the payload. 0 for the other statuses
+
+.. list-table:: ``prog_req_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 16
+     - The descriptor's tag
+   * - ``die``, ``row``, ``cw_index``, ``page_type``
+     - 7, 24, 2, 2
+     - As in the descriptor
+   * - ``plane_beats``
+     - 8
+     - Beats of the plane that follows, ceil(N / 256)
+
+A program plane has the format of a hard-read plane (see `Code and data
+format`_). Codeword bit i is bit i mod 256 of beat i / 256, the plane is
+ceil(N / 256) beats, the bits from N up in the last beat are 0, and
+``pd_tlast_o`` is set on the last beat and on no other.
+
+The AXI4 read master drives ``arid_o`` = 0, ``arsize_o`` = 5 (32 bytes),
+``arburst_o`` = INCR, ``arcache_o`` = 0011 and ``arprot_o`` = 000. A burst has
+1 to 16 beats (``arlen_o`` 0 to 15) and never crosses a 4 KiB boundary. The R
+beats must return in request order, as they do for a single ID. ``rid_i`` and
+``rlast_i`` are not used, because the encoder counts the beats of each burst.
+``rready_o`` is high whenever the block is out of reset, because a burst is
+only requested when the encoder has room for all of its beats.
+
+Encodable profiles
+~~~~~~~~~~~~~~~~~~
+
+The encoder accepts a profile whose parity part, block columns ``kb`` to
+``nb`` - 1, has this structure:
+
+* ``mb`` is at least 3.
+* Block column ``kb`` has exactly three circulants: rows 0 and ``mb`` - 1 with
+  the same shift a, and one row r with 0 < r < ``mb`` - 1 and shift b.
+* Block column ``kb`` + j, for j from 1 to ``mb`` - 1, has exactly two
+  circulants, rows j - 1 and j, both of shift 0.
+
+The payload columns may hold any circulants. The profile unit checks the
+structure at COMMIT and keeps an encodable bit per profile, which you read in
+``PROF_ENCODABLE``. An accepted COMMIT sets the bit when the structure holds
+and clears it otherwise. An accepted OPEN clears it, and so does reset. A
+refused OPEN or COMMIT changes nothing, and an ABORT leaves the profile not
+valid and not encodable. The read path takes any valid profile, encodable or
+not.
+
+Encoding
+~~~~~~~~
+
+Write u_c for payload block column c (codeword bits c x Z to c x Z + Z - 1,
+c < ``kb``), p_j for parity block column ``kb`` + j, and P_s v for the vector
+whose bit k is v[(k + s) mod Z]. With this convention a circulant (i, c, s)
+adds P_s x_c to check block i, as in `Code and data format`_. For each block
+row i let lambda_i be the XOR of P_s u_c over the circulants (i, c, s) with
+c < ``kb``. The XOR of all check blocks cancels the dual diagonal and the two
+shifts a, so the parity is
+
+* p_0 = P_b^-1 (lambda_0 + ... + lambda_(mb-1)), that is p_0[k] = S[(k - b) mod Z] for the sum S,
+* p_1 = lambda_0 + P_a p_0,
+* p_(j+1) = p_j + lambda_j + P_b p_0 when j = r, else p_j + lambda_j, for j from 1 to ``mb`` - 2.
+
+The codeword is unique for its payload, so the plane is exact and the
+reference model must match it bit for bit.
+
+The payload is K / 8 bytes, in the format of `Code and data format`_. Its
+first D = K / 8 - 4 bytes are the data part, read from ``src`` to ``src`` +
+D - 1, and its last four bytes are the CRC-32 of the data part, least
+significant byte first. The encoder reads ceil(D / 32) beats, and the bytes of
+the last beat past the data part are ignored. When the data part ends on a
+beat boundary, or the CRC crosses one (D mod 32 = 0 or above 28), the payload's
+last beat holds no byte of the data part, and the encoder makes that beat
+itself. A profile with K = 32 (Z = 32, ``kb`` = 1) has an empty data part. Its
+descriptor issues no read, and its payload is the CRC-32 of no bytes, which is
+0.
+
+Program job outcomes
+~~~~~~~~~~~~~~~~~~~~
+
+A program descriptor is accepted when ``pdesc_ready_o`` is high, which it is
+not while ``CONTROL.ENABLE`` is clear. A descriptor is checked in this order, and the first cause that applies
+completes it DESC_ERROR and logs ``ErrDescriptor`` with bit 19 of the info
+set:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cause
+   * - ``die`` >= ``NUM_DIES``
+     - 2
+   * - ``src`` not a multiple of 32
+     - 3
+   * - Profile not valid or open for loading
+     - 1
+   * - Profile valid but not encodable
+     - 5
+
+A descriptor with cause 2 or 3 does not acquire its profile. A descriptor that
+passes every check holds one use of its profile from its acquire until its
+completion is queued, so an OPEN of the profile is refused meanwhile.
+
+An R beat with ``rresp_i`` SLVERR or DECERR (``rresp_i[1]`` set) fails its
+codeword. The remaining beats of the codeword are still taken and dropped,
+nothing of the codeword is sent, neither request nor beat, and the codeword
+completes READ_ERROR once all its beats have arrived. The completion of a
+failed codeword logs ``ErrProgRead`` with the tag and the ``rresp_i`` of its
+first failing beat. EXOKAY is taken as OKAY.
+
+The completion of a sent codeword is queued when its last plane beat is
+accepted. The completion of a DESC_ERROR or READ_ERROR job is queued in its
+turn, after the completion of the job before it. The profile use of a job is
+released when its completion is queued, and its error log entry is reported
+in the same cycle.
+
+Order of the program streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Program completions leave in descriptor order, whatever their status.
+* Program requests leave in descriptor order, and planes leave in the order of
+  their requests, so the channel sequencer pairs the n-th request with the n-th
+  plane. A job that ends DESC_ERROR or READ_ERROR has neither.
+* A request leaves only once its codeword is complete in the encoder and every
+  R beat of it returned OKAY. The first beat of its plane is never accepted
+  before the request, and may be accepted in the same cycle or later.
+* Beats of one plane leave in order, and a plane is never interleaved with
+  another.
+
+The encoder holds two codewords, so the read and encoding of one codeword
+overlap the sending of the one before it. A request can leave while the plane
+before it is still being sent.
+
+Throughput
+~~~~~~~~~~
+
+The enterprise build encodes a codeword of a Z = 256, ``kb`` = 140, ``mb`` =
+12 encodable profile whose payload columns have degree 4 in at most 211
+cycles, which is 9 GB/s of payload at 425 MHz. This holds with a read latency
+of 200 cycles from the AR handshake to the first R beat, no backpressure on
+any stream, and a new descriptor always waiting, on one profile and on two
+such profiles in alternation. A payload column of degree d takes ceil(d / 4)
+cycles of the encoder's accumulator.
 
 Where requests meet
 -------------------
@@ -913,8 +1167,16 @@ Where requests meet
      - Processed in arrival order at the recovery sequencer. A context has at most one read and one decode outstanding
    * - Staging reads of several decoders and the flash input's reads and writes on one bank
      - The flash input is served first, and the decoders share what is left round-robin per bank. A decoder request that loses stays in its port's buffer and its data comes later
-   * - Column map fetches of several decoders
+   * - Column map fetches of several decoders and the encoder
      - Round-robin, one fetch at a time
+   * - Program acquire and read acquire in one cycle
+     - Both are served in that cycle, and each raises the use count of its profile
+   * - Program acquire and OPEN of the same profile
+     - The same arbiter as for a read acquire; the acquire first in the same cycle, so the program job is accepted and the open is refused as busy
+   * - Program path and read path on AXI
+     - Independent: the read channels carry only program reads and the write channels only read-path payloads
+   * - Program completion, request and plane of one job
+     - The request is accepted no later than the plane's first beat, and the completion is queued after the plane's last beat
    * - Payloads of several decoders to the AXI master
      - Round-robin per payload; a payload is never interleaved with another
    * - Completions from finished jobs and rejected descriptors
@@ -1688,3 +1950,83 @@ next.
 
 A reset drops the queue, the job and the member bookkeeping. While ``rst_ni``
 is low, every valid and ready output of the unit is low.
+
+Encoder (``ks_enc``)
+~~~~~~~~~~~~~~~~~~~~
+
+The encoder takes program descriptors into a queue, checks each one and
+acquires its profile through its own acquire port of the profile unit. A job
+that passes is sent to the encoding datapath (``ks_enc_core``) as an
+``enc_job_t`` carrying the profile, its generation and geometry and the
+parity structure (``parity_info_t``: shifts a and b and row r) from the
+acquire answer, so the datapath never reads a later job's column map for an
+earlier job. Every job, DESC_ERROR included, takes a place in the in-order
+completion queue when it is accepted.
+
+The fetch stage issues the AR bursts of each job in order. It reserves room
+for a whole burst in the input FIFO (192 beats, in RAM) before the burst's
+AR handshake, so every R beat finds room. The CRC stage pops the FIFO, computes
+the CRC-32 of the data part with ``ks_crc32``, replaces the bytes past the data
+part with the CRC and zeros, makes the payload's last beat itself where the
+data part does not reach it, and sends each payload beat both to the codeword
+buffer and, as an ``enc_beat_t`` with ``last`` on the payload's final beat, to
+the datapath. A codeword whose R beats included an error is encoded like any
+other and marked failed in the buffer.
+
+The datapath keeps two column-map copies, each tagged with profile and
+generation. At a job's arrival it fetches the map through the encoder's column
+map port into the copy that is not in use, unless a copy already matches, and
+an invalidate of the profile drops its copies. A column gearbox cuts the
+payload beats into Z-bit block columns, joining the two beats of a column that
+straddles a beat boundary. The accumulator takes one column at a time and
+applies up to four of its circulants a cycle with four rotators into the
+lambda registers, ``mb`` registers of ``MAX_Z`` bits. A parity solver forms
+p_0 and the other parity columns from a copy of the lambdas, so the
+accumulator starts the next job at once. A packer places the parity columns
+after bit K and sends the codeword's beats from beat K / 256 (rounded down)
+to the end of the plane, the first of them merged with the payload's last
+beat, as ``enc_beat_t`` with ``last`` on the plane's last beat.
+
+The codeword buffer has two slots of ceil(152 x ``MAX_Z`` / 256) beats in one
+1R1W RAM. A slot is owned from the first payload beat of its codeword until
+its last plane beat is accepted, or until its READ_ERROR completion is
+queued. The output stage sends the request of the oldest complete codeword,
+then its plane, and queues its completion when the last beat is accepted.
+
+.. list-table:: ``ks_enc_core`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``job_valid_i``, ``job_ready_o``, ``job_i``
+     - in
+     - ``enc_job_t``
+     - Jobs in descriptor order, DESC_ERROR jobs left out. A job may arrive any time before its first payload beat
+   * - ``beat_valid_i``, ``beat_ready_o``, ``beat_i``
+     - in
+     - ``enc_beat_t``
+     - Payload beats, ceil(K / 256) a job, CRC included, bits from K up zero, ``last`` on the job's final payload beat
+   * - ``parity_valid_o``, ``parity_ready_i``, ``parity_o``
+     - out
+     - ``enc_beat_t``
+     - Codeword beats from beat floor(K / 256) to ceil(N / 256) - 1 of each job, ``last`` on the plane's last beat
+   * - ``map_req_valid_o``, ``map_req_ready_i``, ``map_req_profile_o``, ``map_valid_i``, ``map_ready_o``, ``map_i``
+     - out, in
+     - ``colmap_beat_t``
+     - Column map fetch from the profile unit
+   * - ``inval_valid_i``, ``inval_profile_i``
+     - in
+     - ``profile_t``
+     - Invalidate pulse from the profile unit
+
+The profile unit serves the encoder as a second client. Its program acquire
+port (``enc_acq_*``) answers each request with an ``enc_acquire_rsp_t`` one
+cycle after the handshake, in order: ``ok`` when the profile is valid and
+encodable, the encodable bit, the generation, the geometry and the parity
+structure. An ``ok`` answer raises the use count by one, and the program
+release port (``enc_rel_*``) lowers it. Both acquire ports are served in the
+same cycle when both are offered, and each raises the count. The encoder's
+column-map port is the last of the unit's map ports and takes its turn in
+their round-robin.

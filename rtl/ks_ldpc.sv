@@ -70,6 +70,44 @@ module ks_ldpc
     input  logic        fd_tlast_i,
     input  flash_user_t fd_tuser_i,
 
+    // Program descriptors
+    input  logic       pdesc_valid_i,
+    output logic       pdesc_ready_o,
+    input  prog_desc_t pdesc_i,
+
+    // Program completions
+    output logic      pcpl_valid_o,
+    input  logic      pcpl_ready_i,
+    output prog_cpl_t pcpl_o,
+
+    // AXI4 read master
+    output logic [AxiIdW-1:0] arid_o,
+    output logic [ AddrW-1:0] araddr_o,
+    output logic [       7:0] arlen_o,
+    output logic [       2:0] arsize_o,
+    output logic [       1:0] arburst_o,
+    output logic [       3:0] arcache_o,
+    output logic [       2:0] arprot_o,
+    output logic              arvalid_o,
+    input  logic              arready_i,
+    input  logic [AxiIdW-1:0] rid_i,
+    input  logic [ BeatW-1:0] rdata_i,
+    input  logic [       1:0] rresp_i,
+    input  logic              rlast_i,
+    input  logic              rvalid_i,
+    output logic              rready_o,
+
+    // Program requests
+    output logic      preq_valid_o,
+    input  logic      preq_ready_i,
+    output prog_req_t preq_o,
+
+    // Program data
+    output logic  pd_tvalid_o,
+    input  logic  pd_tready_i,
+    output beat_t pd_tdata_o,
+    output logic  pd_tlast_o,
+
     output logic irq_o
 );
 
@@ -244,6 +282,8 @@ module ks_ldpc
     stat_d.tracker_hit = trk_hit;
     stat_d.tracker_miss = trk_miss;
     stat_d.read_timeout = rec_stat.read_timeout;
+    stat_d.prog_cpl = pcpl_valid_o && pcpl_ready_i;
+    stat_d.prog_status = pcpl_o.status;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -669,6 +709,27 @@ module ks_ldpc
       .err_valid_o (err_valid[4]),
       .err_o       (err[4])
   );
+
+  // Hold the program path idle until the encoder is connected
+  assign pdesc_ready_o = 1'b0;
+  assign pcpl_valid_o = 1'b0;
+  assign pcpl_o = '0;
+  assign arid_o = '0;
+  assign araddr_o = '0;
+  assign arlen_o = '0;
+  assign arsize_o = '0;
+  assign arburst_o = '0;
+  assign arcache_o = '0;
+  assign arprot_o = '0;
+  assign arvalid_o = 1'b0;
+  assign rready_o = 1'b0;
+  assign preq_valid_o = 1'b0;
+  assign preq_o = '0;
+  assign pd_tvalid_o = 1'b0;
+  assign pd_tdata_o = '0;
+  assign pd_tlast_o = 1'b0;
+  assign err_valid[6] = 1'b0;
+  assign err[6] = '0;
 
   `KS_ASSERT_INIT(g_build_check, BuildFits)
 

@@ -72,7 +72,13 @@ package ks_pkg;
   localparam int unsigned AxiIdW = 4;
   localparam int unsigned ErrInfoW = 24;
   localparam int unsigned StgReadLatency = 4;
-  localparam int unsigned NumErrSources = 6;
+  localparam int unsigned NumErrSources = 7;
+
+  // Program path
+  localparam int unsigned EncSlots = 2;
+  localparam int unsigned EncFifoDepth = 192;
+  localparam int unsigned AxiBurstMax = 16;
+  localparam int unsigned CrcW = 32;
 
   // Register addresses
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
@@ -90,6 +96,7 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrProfEntry = 12'h048;
   localparam logic [ApbAddrW-1:0] AddrProfStatus = 12'h04C;
   localparam logic [ApbAddrW-1:0] AddrProfValid = 12'h050;
+  localparam logic [ApbAddrW-1:0] AddrProfEncodable = 12'h054;
   localparam logic [ApbAddrW-1:0] AddrLlrAddr = 12'h060;
   localparam logic [ApbAddrW-1:0] AddrLlrData = 12'h064;
   localparam logic [ApbAddrW-1:0] AddrHardCtrl = 12'h080;
@@ -123,6 +130,7 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrStatTrackerHits = 12'h35C;
   localparam logic [ApbAddrW-1:0] AddrStatTrackerMisses = 12'h360;
   localparam logic [ApbAddrW-1:0] AddrStatTimeouts = 12'h364;
+  localparam logic [ApbAddrW-1:0] AddrStatProgCplBase = 12'h370;
   localparam logic [ApbAddrW-1:0] AddrStatClear = 12'h3F0;
 
   typedef logic [TagW-1:0] tag_t;
@@ -181,6 +189,7 @@ package ks_pkg;
     ErrDescriptor = 8'h07,
     ErrStripeMembers = 8'h08,
     ErrRebuildCrc = 8'h09,
+    ErrProgRead = 8'h0A,
     ErrProfileBusy = 8'h10,
     ErrProfileGeometry = 8'h11,
     ErrProfileEntry = 8'h12,
@@ -199,7 +208,8 @@ package ks_pkg;
     DescBadProfile = 3'd1,
     DescBadDie = 3'd2,
     DescBadAlign = 3'd3,
-    DescBadStripe = 3'd4
+    DescBadStripe = 3'd4,
+    DescNotEncodable = 3'd5
   } desc_cause_e;
 
   // Staging outcome of a read
@@ -291,6 +301,71 @@ package ks_pkg;
     gen_t  gen;
     geom_t geom;
   } acquire_rsp_t;
+
+  // Program completion status
+  typedef enum logic [1:0] {
+    ProgOk = 2'd0,
+    ProgDescError = 2'd1,
+    ProgReadError = 2'd2
+  } prog_status_e;
+
+  // Program descriptor
+  typedef struct packed {
+    tag_t tag;
+    profile_t profile;
+    logic [AddrW-1:0] src;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [CwIndexW-1:0] cw_index;
+    logic [PageTypeW-1:0] page_type;
+  } prog_desc_t;
+
+  // Program completion
+  typedef struct packed {
+    tag_t tag;
+    prog_status_e status;
+    logic [CrcW-1:0] crc;
+  } prog_cpl_t;
+
+  // Program request to the channel sequencers
+  typedef struct packed {
+    tag_t tag;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [CwIndexW-1:0] cw_index;
+    logic [PageTypeW-1:0] page_type;
+    logic [BeatIndexW-1:0] plane_beats;
+  } prog_req_t;
+
+  // Parity structure of an encodable profile
+  typedef struct packed {
+    shift_t shift_a;
+    shift_t shift_b;
+    block_row_t row_r;
+  } parity_info_t;
+
+  // Program acquire response: ok when the profile is valid and encodable
+  typedef struct packed {
+    logic ok;
+    logic encodable;
+    gen_t gen;
+    geom_t geom;
+    parity_info_t parity;
+  } enc_acquire_rsp_t;
+
+  // Encoder job from intake to the encoding datapath
+  typedef struct packed {
+    profile_t profile;
+    gen_t gen;
+    geom_t geom;
+    parity_info_t parity;
+  } enc_job_t;
+
+  // Payload or codeword beat inside the encoder
+  typedef struct packed {
+    logic  last;
+    beat_t data;
+  } enc_beat_t;
 
   // Job handed from intake to recovery
   typedef struct packed {
@@ -546,6 +621,8 @@ package ks_pkg;
     logic tracker_hit;
     logic tracker_miss;
     logic read_timeout;
+    logic prog_cpl;
+    prog_status_e prog_status;
   } stat_evt_t;
 
   // Decode statistics from recovery, one decode result a cycle at most
