@@ -117,6 +117,8 @@ module ks_ldpc
   localparam int unsigned NumPaySrc = NUM_HARD_DEC + 2;
   localparam int unsigned SoftSrc = NUM_HARD_DEC;
   localparam int unsigned StripeSrc = NUM_HARD_DEC + 1;
+  localparam int unsigned NumMapPorts = NUM_HARD_DEC + 1;
+  localparam int unsigned EncMapPort = NUM_HARD_DEC;
   localparam bit BuildFits = MAX_Z <= MaxZ && NUM_HARD_DEC >= 1 && HOST_CTX <= MaxHostCtx &&
       MEMBER_CTX <= MaxMemberCtx && NUM_SLOTS <= MaxSlots && NUM_DIES <= MaxDies;
 
@@ -154,11 +156,19 @@ module ks_ldpc
   logic prel_valid, prel_ready;
   profile_t prel_profile;
 
-  // Column map fetch of each hard decoder
-  logic [NUM_HARD_DEC-1:0] map_req_valid, map_req_ready;
-  profile_t [NUM_HARD_DEC-1:0] map_req_profile;
-  logic [NUM_HARD_DEC-1:0] map_valid, map_ready;
-  colmap_beat_t [NUM_HARD_DEC-1:0] map_beat;
+  // Program acquire and release
+  logic eacq_valid, eacq_ready;
+  profile_t eacq_profile;
+  logic eacq_rsp_valid;
+  enc_acquire_rsp_t eacq_rsp;
+  logic erel_valid, erel_ready;
+  profile_t erel_profile;
+
+  // Column map fetch of each hard decoder, then the encoder
+  logic [NumMapPorts-1:0] map_req_valid, map_req_ready;
+  profile_t [NumMapPorts-1:0] map_req_profile;
+  logic [NumMapPorts-1:0] map_valid, map_ready;
+  colmap_beat_t [NumMapPorts-1:0] map_beat;
   logic inval_valid;
   profile_t inval_profile;
 
@@ -334,43 +344,51 @@ module ks_ldpc
 
   ks_profile #(
       .MAX_Z        (MAX_Z),
-      .NUM_MAP_PORTS(NUM_HARD_DEC)
+      .NUM_MAP_PORTS(NumMapPorts)
   ) u_profile (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .reg_req_valid_i   (prof_req_valid),
-      .reg_req_i         (prof_req),
-      .reg_rsp_valid_o   (prof_rsp_valid),
-      .reg_rsp_o         (prof_rsp),
-      .acq_valid_i       (acq_valid),
-      .acq_ready_o       (acq_ready),
-      .acq_profile_i     (acq_profile),
-      .acq_rsp_valid_o   (acq_rsp_valid),
-      .acq_rsp_o         (acq_rsp),
-      .rel_valid_i       (prel_valid),
-      .rel_ready_o       (prel_ready),
-      .rel_profile_i     (prel_profile),
-      .map_req_valid_i   (map_req_valid),
-      .map_req_ready_o   (map_req_ready),
-      .map_req_profile_i (map_req_profile),
-      .map_valid_o       (map_valid),
-      .map_ready_i       (map_ready),
-      .map_o             (map_beat),
-      .list_req_valid_i  (list_req_valid),
-      .list_req_ready_o  (list_req_ready),
-      .list_req_profile_i(list_req_profile),
-      .list_valid_o      (list_valid),
-      .list_ready_i      (list_ready),
-      .list_o            (list_beat),
-      .llr_req_valid_i   (llr_req_valid),
-      .llr_req_ready_o   (llr_req_ready),
-      .llr_req_i         (llr_req),
-      .llr_rsp_valid_o   (llr_rsp_valid),
-      .llr_rsp_o         (llr_rsp),
-      .inval_valid_o     (inval_valid),
-      .inval_profile_o   (inval_profile),
-      .err_valid_o       (err_valid[2]),
-      .err_o             (err[2])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .reg_req_valid_i    (prof_req_valid),
+      .reg_req_i          (prof_req),
+      .reg_rsp_valid_o    (prof_rsp_valid),
+      .reg_rsp_o          (prof_rsp),
+      .acq_valid_i        (acq_valid),
+      .acq_ready_o        (acq_ready),
+      .acq_profile_i      (acq_profile),
+      .acq_rsp_valid_o    (acq_rsp_valid),
+      .acq_rsp_o          (acq_rsp),
+      .rel_valid_i        (prel_valid),
+      .rel_ready_o        (prel_ready),
+      .rel_profile_i      (prel_profile),
+      .enc_acq_valid_i    (eacq_valid),
+      .enc_acq_ready_o    (eacq_ready),
+      .enc_acq_profile_i  (eacq_profile),
+      .enc_acq_rsp_valid_o(eacq_rsp_valid),
+      .enc_acq_rsp_o      (eacq_rsp),
+      .enc_rel_valid_i    (erel_valid),
+      .enc_rel_ready_o    (erel_ready),
+      .enc_rel_profile_i  (erel_profile),
+      .map_req_valid_i    (map_req_valid),
+      .map_req_ready_o    (map_req_ready),
+      .map_req_profile_i  (map_req_profile),
+      .map_valid_o        (map_valid),
+      .map_ready_i        (map_ready),
+      .map_o              (map_beat),
+      .list_req_valid_i   (list_req_valid),
+      .list_req_ready_o   (list_req_ready),
+      .list_req_profile_i (list_req_profile),
+      .list_valid_o       (list_valid),
+      .list_ready_i       (list_ready),
+      .list_o             (list_beat),
+      .llr_req_valid_i    (llr_req_valid),
+      .llr_req_ready_o    (llr_req_ready),
+      .llr_req_i          (llr_req),
+      .llr_rsp_valid_o    (llr_rsp_valid),
+      .llr_rsp_o          (llr_rsp),
+      .inval_valid_o      (inval_valid),
+      .inval_profile_o    (inval_profile),
+      .err_valid_o        (err_valid[2]),
+      .err_o              (err[2])
   );
 
   ks_intake #(
@@ -710,28 +728,85 @@ module ks_ldpc
       .err_o       (err[4])
   );
 
-  // Hold the program path idle until the encoder is connected
-  assign pdesc_ready_o = 1'b0;
-  assign pcpl_valid_o = 1'b0;
-  assign pcpl_o = '0;
-  assign arid_o = '0;
-  assign araddr_o = '0;
-  assign arlen_o = '0;
-  assign arsize_o = '0;
-  assign arburst_o = '0;
-  assign arcache_o = '0;
-  assign arprot_o = '0;
-  assign arvalid_o = 1'b0;
-  assign rready_o = 1'b0;
-  assign preq_valid_o = 1'b0;
-  assign preq_o = '0;
-  assign pd_tvalid_o = 1'b0;
-  assign pd_tdata_o = '0;
-  assign pd_tlast_o = 1'b0;
-  assign err_valid[6] = 1'b0;
-  assign err[6] = '0;
+  ks_enc #(
+      .MAX_Z   (MAX_Z),
+      .NUM_DIES(NUM_DIES)
+  ) u_enc (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .enable_i         (cfg.enable),
+      .pdesc_valid_i    (pdesc_valid_i),
+      .pdesc_ready_o    (pdesc_ready_o),
+      .pdesc_i          (pdesc_i),
+      .pcpl_valid_o     (pcpl_valid_o),
+      .pcpl_ready_i     (pcpl_ready_i),
+      .pcpl_o           (pcpl_o),
+      .arid_o           (arid_o),
+      .araddr_o         (araddr_o),
+      .arlen_o          (arlen_o),
+      .arsize_o         (arsize_o),
+      .arburst_o        (arburst_o),
+      .arcache_o        (arcache_o),
+      .arprot_o         (arprot_o),
+      .arvalid_o        (arvalid_o),
+      .arready_i        (arready_i),
+      .rid_i            (rid_i),
+      .rdata_i          (rdata_i),
+      .rresp_i          (rresp_i),
+      .rlast_i          (rlast_i),
+      .rvalid_i         (rvalid_i),
+      .rready_o         (rready_o),
+      .preq_valid_o     (preq_valid_o),
+      .preq_ready_i     (preq_ready_i),
+      .preq_o           (preq_o),
+      .pd_tvalid_o      (pd_tvalid_o),
+      .pd_tready_i      (pd_tready_i),
+      .pd_tdata_o       (pd_tdata_o),
+      .pd_tlast_o       (pd_tlast_o),
+      .acq_valid_o      (eacq_valid),
+      .acq_ready_i      (eacq_ready),
+      .acq_profile_o    (eacq_profile),
+      .acq_rsp_valid_i  (eacq_rsp_valid),
+      .acq_rsp_i        (eacq_rsp),
+      .rel_valid_o      (erel_valid),
+      .rel_ready_i      (erel_ready),
+      .rel_profile_o    (erel_profile),
+      .map_req_valid_o  (map_req_valid[EncMapPort]),
+      .map_req_ready_i  (map_req_ready[EncMapPort]),
+      .map_req_profile_o(map_req_profile[EncMapPort]),
+      .map_valid_i      (map_valid[EncMapPort]),
+      .map_ready_o      (map_ready[EncMapPort]),
+      .map_i            (map_beat[EncMapPort]),
+      .inval_valid_i    (inval_valid),
+      .inval_profile_i  (inval_profile),
+      .err_valid_o      (err_valid[6]),
+      .err_o            (err[6])
+  );
 
   `KS_ASSERT_INIT(g_build_check, BuildFits)
+
+  // Check the program ports in reset, from the edge that sees rst_ni low
+  `KS_ASSERT_CLK(
+      prog_quiet_in_reset_a,
+      !rst_ni |=> !(pdesc_ready_o || pcpl_valid_o || arvalid_o || rready_o || preq_valid_o || pd_tvalid_o) [* 3],
+      clk_i, 1'b1)
+
+  // Check the AXI read bursts
+  `KS_ASSERT_CLK(
+      ar_fields_a,
+      arvalid_o |-> arid_o == '0 && arsize_o == AxiBeatSize && arburst_o == AxiIncr && arcache_o == AxiCacheAttr && arprot_o == '0 && 32'(arlen_o) < AxiBurstMax,
+      clk_i, rst_n)
+  `KS_ASSERT_CLK(
+      ar_page_a,
+      arvalid_o |-> 32'(araddr_o[11:0]) + 32'(arlen_o) * BeatBytes < 4096 && araddr_o[4:0] == '0,
+      clk_i, rst_n)
+
+  // Check program requests against the build's largest codeword
+  `KS_ASSERT_CLK(
+      prog_plane_beats_a,
+      preq_valid_o |-> preq_o.plane_beats != '0 && 32'(preq_o.plane_beats) <= (MaxCols * MAX_Z + BeatW - 1) / BeatW,
+      clk_i, rst_n)
+  `KS_ASSERT_CLK(prog_die_a, preq_valid_o |-> 32'(preq_o.die) < NUM_DIES, clk_i, rst_n)
 
   // Check the statistics events
   `KS_ASSERT_CLK(soft_read_strobes_a, stat_d.soft_read |-> freq_o.strobes inside {3'd3, 3'd7},

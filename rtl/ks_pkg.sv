@@ -80,6 +80,11 @@ package ks_pkg;
   localparam int unsigned AxiBurstMax = 16;
   localparam int unsigned CrcW = 32;
 
+  // Fields of every AXI burst
+  localparam logic [2:0] AxiBeatSize = 3'd5;
+  localparam logic [1:0] AxiIncr = 2'b01;
+  localparam logic [3:0] AxiCacheAttr = 4'b0011;
+
   // Register addresses
   localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
   localparam logic [ApbAddrW-1:0] AddrVersion = 12'h004;
