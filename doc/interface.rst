@@ -2024,8 +2024,10 @@ then its plane, and queues its completion when the last beat is accepted.
 The profile unit serves the encoder as a second client. Its program acquire
 port (``enc_acq_*``) answers each request with an ``enc_acquire_rsp_t`` one
 cycle after the handshake, in order: ``ok`` when the profile is valid and
-encodable, the encodable bit, the generation, the geometry and the parity
-structure. An ``ok`` answer raises the use count by one, and the program
+encodable, the valid bit (which is clear while the profile is open for
+loading), the encodable bit, the generation, the geometry and the parity
+structure. The encoder reports cause 1 when ``valid`` is clear and cause 5
+when ``valid`` is set and ``ok`` is clear. An ``ok`` answer raises the use count by one, and the program
 release port (``enc_rel_*``) lowers it. Both acquire ports are served in the
 same cycle when both are offered, and each raises the count. The encoder's
 column-map port is the last of the unit's map ports and takes its turn in

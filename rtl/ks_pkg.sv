@@ -347,6 +347,7 @@ package ks_pkg;
   // Program acquire response: ok when the profile is valid and encodable
   typedef struct packed {
     logic ok;
+    logic valid;
     logic encodable;
     gen_t gen;
     geom_t geom;
