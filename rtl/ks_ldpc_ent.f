@@ -15,6 +15,8 @@ rtl/regs/ks_regs.sv
 rtl/profile/ks_profile_fetch.sv
 rtl/profile/ks_profile_list.sv
 rtl/profile/ks_profile_llr.sv
+rtl/profile/ks_profile_parity.sv
+rtl/profile/ks_profile_use.sv
 rtl/profile/ks_profile.sv
 rtl/intake/ks_intake.sv
 rtl/staging/ks_softbit.sv

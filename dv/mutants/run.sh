@@ -144,7 +144,8 @@ build_model() {
     profile)
       verilator "${vflags[@]}" -Irtl/lib -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv \
         rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv \
-        rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile.sv dv/lib/ks_unit_tb_pkg.sv \
+        rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile_parity.sv \
+        rtl/profile/ks_profile_use.sv rtl/profile/ks_profile.sv dv/lib/ks_unit_tb_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/profile/tb_profile.sv --top-module tb_profile
       ;;
     staging | staging_small)
@@ -172,7 +173,8 @@ build_model() {
       verilator "${vflags[@]}" -Irtl/lib -I"$obj" "${params[@]}" rtl/ks_pkg.sv \
         rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv rtl/regs/ks_regs_stat.sv rtl/regs/ks_regs_log.sv \
         rtl/regs/ks_regs.sv rtl/profile/ks_profile.sv rtl/profile/ks_profile_fetch.sv \
-        rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv dv/lib/ks_unit_tb_pkg.sv \
+        rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv \
+        rtl/profile/ks_profile_parity.sv rtl/profile/ks_profile_use.sv dv/lib/ks_unit_tb_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv --top-module tb_regs_header
       ;;
     timer)

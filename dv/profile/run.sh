@@ -10,7 +10,8 @@ build=$(cd "$build" && pwd)
 tests=("list 201" "share 202" "llr 203" "reset 204" "map 205")
 max_z_list=(256 128)
 rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv
-  rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile.sv)
+  rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile_parity.sv
+  rtl/profile/ks_profile_use.sv rtl/profile/ks_profile.sv)
 passed=0
 failed=0
 rm -rf "$build/cov"

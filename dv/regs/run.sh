@@ -16,6 +16,8 @@ rtl=(
   rtl/profile/ks_profile_fetch.sv
   rtl/profile/ks_profile_list.sv
   rtl/profile/ks_profile_llr.sv
+  rtl/profile/ks_profile_parity.sv
+  rtl/profile/ks_profile_use.sv
 )
 
 total_pass=0

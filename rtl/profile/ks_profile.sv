@@ -27,6 +27,16 @@ module ks_profile
     output logic     rel_ready_o,
     input  profile_t rel_profile_i,
 
+    // Program acquire and release (second client)
+    input  logic             enc_acq_valid_i,
+    output logic             enc_acq_ready_o,
+    input  profile_t         enc_acq_profile_i,
+    output logic             enc_acq_rsp_valid_o,
+    output enc_acquire_rsp_t enc_acq_rsp_o,
+    input  logic             enc_rel_valid_i,
+    output logic             enc_rel_ready_o,
+    input  profile_t         enc_rel_profile_i,
+
     input  logic         [NUM_MAP_PORTS-1:0] map_req_valid_i,
     output logic         [NUM_MAP_PORTS-1:0] map_req_ready_o,
     input  profile_t     [NUM_MAP_PORTS-1:0] map_req_profile_i,
@@ -57,7 +67,6 @@ module ks_profile
 );
 
   // Table sizes
-  localparam int unsigned UseW = $clog2(MaxCtx + 1);
   localparam int unsigned EntryCountW = $clog2(MaxEntries + 1);
   localparam int unsigned MapAddrW = $clog2(NumProfiles * MaxCols);
   localparam int unsigned ListAddrW = $clog2(NumProfiles * MaxEntries);
@@ -83,9 +92,10 @@ module ks_profile
 
   // Profile table
   logic [NumProfiles-1:0] valid_d, valid_q;
+  logic [NumProfiles-1:0] encodable_d, encodable_q;
+  parity_info_t [NumProfiles-1:0] parity_d, parity_q;
   gen_t [NumProfiles-1:0] gen_d, gen_q;
   geom_t [NumProfiles-1:0] geom_d, geom_q;
-  logic [NumProfiles-1:0][UseW-1:0] use_d, use_q;
   logic [NumProfiles-1:0] in_use;
   logic [NumProfiles-1:0][EntryCountW-1:0] count_d, count_q;
 
@@ -105,6 +115,12 @@ module ks_profile
   logic fix_tail_d, fix_tail_q;
   geom_t open_geom;
 
+  // Parity structure of the load
+  logic parity_open;
+  logic parity_entry;
+  logic load_encodable;
+  parity_info_t load_parity;
+
   // Column map clear after an open
   logic sweep_d, sweep_q;
   profile_t sweep_profile_d, sweep_profile_q;
@@ -120,15 +136,6 @@ module ks_profile
   err_t err_d, err_q;
   colmap_t merge_d, merge_q;
   logic [MapAddrW-1:0] map_addr_d, map_addr_q;
-
-  // Acquire and release
-  logic acq_ready_q;
-  logic acq_fire;
-  logic acq_ok;
-  logic acq_rsp_valid_q;
-  acquire_rsp_t acq_rsp_q;
-  logic rel_ready_q;
-  logic rel_fire;
 
   // RAM ports
   logic map_req;
@@ -169,10 +176,6 @@ module ks_profile
   assign req_info = req_q.wdata[ErrInfoW-1:0];
   assign open_geom = geom_q[open_profile_q];
 
-  for (genvar p = 0; p < NumProfiles; p++) begin : g_in_use
-    assign in_use[p] = use_q[p] != '0;
-  end
-
   // Check the geometry of an open
   assign geom_ok = prof_geom_q.mb != '0 && 32'(prof_geom_q.mb) <= MaxRows &&
       prof_geom_q.nb > BlockColW'(prof_geom_q.mb) && 32'(prof_geom_q.nb) <= MaxCols &&
@@ -182,47 +185,34 @@ module ks_profile
   // Hold off acquires in the cycle that serves a profile command
   assign is_cmd_write = reg_req_valid_i && reg_req_i.write && reg_req_i.addr == AddrProfCmd;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_ready_q <= 1'b0;
-      rel_ready_q <= 1'b0;
-    end else begin
-      acq_ready_q <= !is_cmd_write;
-      rel_ready_q <= 1'b1;
-    end
-  end
-
-  assign acq_fire = acq_valid_i && acq_ready_q;
-  assign rel_fire = rel_valid_i && rel_ready_q;
-  assign acq_ok   = valid_q[acq_profile_i];
-
-  // Answer each acquire one cycle after its handshake
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acq_rsp_valid_q <= 1'b0;
-    end else begin
-      acq_rsp_valid_q <= acq_fire;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (acq_fire) begin
-      acq_rsp_q <= '{ok: acq_ok, gen: gen_q[acq_profile_i], geom: geom_q[acq_profile_i]};
-    end
-  end
-
-  // Count uses
-  always_comb begin
-    for (int unsigned p = 0; p < NumProfiles; p++) begin
-      use_d[p] = use_q[p];
-      if (acq_fire && acq_ok && acq_profile_i == ProfileW'(p)) begin
-        use_d[p] = use_d[p] + 1'b1;
-      end
-      if (rel_fire && rel_profile_i == ProfileW'(p)) begin
-        use_d[p] = use_d[p] - 1'b1;
-      end
-    end
-  end
+  // Serve both acquire clients and count the uses
+  ks_profile_use u_use (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cmd_write_i        (is_cmd_write),
+      .acq_valid_i        (acq_valid_i),
+      .acq_ready_o        (acq_ready_o),
+      .acq_profile_i      (acq_profile_i),
+      .acq_rsp_valid_o    (acq_rsp_valid_o),
+      .acq_rsp_o          (acq_rsp_o),
+      .rel_valid_i        (rel_valid_i),
+      .rel_ready_o        (rel_ready_o),
+      .rel_profile_i      (rel_profile_i),
+      .enc_acq_valid_i    (enc_acq_valid_i),
+      .enc_acq_ready_o    (enc_acq_ready_o),
+      .enc_acq_profile_i  (enc_acq_profile_i),
+      .enc_acq_rsp_valid_o(enc_acq_rsp_valid_o),
+      .enc_acq_rsp_o      (enc_acq_rsp_o),
+      .enc_rel_valid_i    (enc_rel_valid_i),
+      .enc_rel_ready_o    (enc_rel_ready_o),
+      .enc_rel_profile_i  (enc_rel_profile_i),
+      .valid_i            (valid_q),
+      .encodable_i        (encodable_q),
+      .gen_i              (gen_q),
+      .geom_i             (geom_q),
+      .parity_i           (parity_q),
+      .in_use_o           (in_use)
+  );
 
   // Serve the register window
   always_comb begin
@@ -237,6 +227,10 @@ module ks_profile
     llr_req_valid = 1'b0;
 
     valid_d = valid_q;
+    encodable_d = encodable_q;
+    parity_d = parity_q;
+    parity_open = 1'b0;
+    parity_entry = 1'b0;
     count_d = count_q;
     gen_d = gen_q;
     geom_d = geom_q;
@@ -315,6 +309,10 @@ module ks_profile
               rsp_d.error = reg_req_i.write;
               rsp_d.rdata = {in_use, valid_q};
             end
+            AddrProfEncodable: begin
+              rsp_d.error = reg_req_i.write;
+              rsp_d.rdata[NumProfiles-1:0] = encodable_q;
+            end
             AddrLlrAddr, AddrLlrData: begin
               rsp_valid_d = 1'b0;
               llr_req_valid = 1'b1;
@@ -347,6 +345,8 @@ module ks_profile
               err_valid_d = 1'b0;
               rsp_d.error = 1'b0;
               valid_d[cmd_profile] = 1'b0;
+              encodable_d[cmd_profile] = 1'b0;
+              parity_open = 1'b1;
               count_d[cmd_profile] = '0;
               gen_d[cmd_profile] = gen_q[cmd_profile] + 1'b1;
               geom_d[cmd_profile] = prof_geom_q;
@@ -371,6 +371,8 @@ module ks_profile
               err_valid_d = 1'b0;
               rsp_d.error = 1'b0;
               valid_d[open_profile_q] = 1'b1;
+              encodable_d[open_profile_q] = load_encodable;
+              parity_d[open_profile_q] = load_encodable ? load_parity : '0;
               count_d[open_profile_q] = entries_q;
               open_d = 1'b0;
             end
@@ -434,6 +436,9 @@ module ks_profile
       end
 
       WinEntryMerge: begin
+        // Pass the stored entry to the parity check
+        parity_entry = 1'b1;
+
         // Clear the row end of the previous entry when this one continues its row
         if (fix_tail_q) begin
           list_we = 1'b1;
@@ -474,10 +479,11 @@ module ks_profile
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      encodable_q <= '0;
+      parity_q <= '0;
       count_q <= '0;
       gen_q <= '0;
       geom_q <= '0;
-      use_q <= '0;
       prof_geom_q <= '0;
       open_q <= 1'b0;
       failed_q <= 1'b0;
@@ -495,10 +501,11 @@ module ks_profile
       inval_profile_q <= '0;
     end else begin
       valid_q <= valid_d;
+      encodable_q <= encodable_d;
+      parity_q <= parity_d;
       count_q <= count_d;
       gen_q <= gen_d;
       geom_q <= geom_d;
-      use_q <= use_d;
       prof_geom_q <= prof_geom_d;
       open_q <= open_d;
       failed_q <= failed_d;
@@ -533,14 +540,25 @@ module ks_profile
     map_addr_q <= map_addr_d;
   end
 
-  assign acq_ready_o = acq_ready_q;
-  assign acq_rsp_valid_o = acq_rsp_valid_q;
-  assign acq_rsp_o = acq_rsp_q;
-  assign rel_ready_o = rel_ready_q;
   assign reg_rsp_valid_o = rsp_valid_q;
   assign reg_rsp_o = rsp_q;
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // Check the parity structure as the entries are stored
+  ks_profile_parity u_parity (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .open_i     (parity_open),
+      .mb_i       (prof_geom_q.mb),
+      .nb_i       (prof_geom_q.nb),
+      .entry_i    (parity_entry),
+      .row_i      (entry_row),
+      .col_i      (entry_col),
+      .shift_i    (entry_shift),
+      .encodable_o(load_encodable),
+      .parity_o   (load_parity)
+  );
 
   // Share the column map port with the load first. A fetch can wait for the
   // clear after an open, at most 152 cycles.
@@ -635,15 +653,17 @@ module ks_profile
   `KS_ASSERT(err_with_rsp_a, err_valid_o |-> reg_rsp_valid_o && reg_rsp_o.error)
 
   // Check the arbiter and the use counts
-  `KS_ASSERT(cmd_alone_a, win_q == WinCmd |-> !acq_fire)
-  `KS_ASSERT(acq_ready_reset_a, $rose(rst_ni) |-> !acq_ready_o)
-  `KS_ASSERT(use_no_underflow_a, rel_fire |-> in_use[rel_profile_i])
-  for (genvar p = 0; p < NumProfiles; p++) begin : g_use_check
-    `KS_ASSERT(use_bound_a, 32'(use_q[p]) <= MaxCtx)
-    `KS_ASSERT(use_only_valid_a, in_use[p] |-> valid_q[p])
+  `KS_ASSERT(cmd_alone_a, win_q == WinCmd |-> !(acq_valid_i && acq_ready_o))
+  `KS_ASSERT(enc_cmd_alone_a, win_q == WinCmd |-> !(enc_acq_valid_i && enc_acq_ready_o))
+
+  // Check the encodable bits
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_encodable_check
+    `KS_ASSERT(encodable_only_valid_a, encodable_q[p] |-> valid_q[p])
+    `KS_ASSERT(parity_only_encodable_a, !encodable_q[p] |-> parity_q[p] == '0)
   end
-  `KS_ASSERT(acq_stable_a, acq_valid_i && !acq_ready_o |=> acq_valid_i && $stable(acq_profile_i))
-  `KS_ASSERT(rel_stable_a, rel_valid_i && !rel_ready_o |=> rel_valid_i && $stable(rel_profile_i))
+  `KS_ASSERT(open_clears_encodable_a,
+             inval_valid_o |-> !valid_q[inval_profile_o] && !encodable_q[inval_profile_o])
+  `KS_ASSERT(open_not_encodable_a, open_q |-> !encodable_q[open_profile_q])
 
   // Check the load
   `KS_ASSERT(open_not_valid_a, open_q |-> !valid_q[open_profile_q])
@@ -654,7 +674,6 @@ module ks_profile
     `KS_ASSERT(count_only_valid_a, count_q[p] != '0 |-> valid_q[p])
   end
   `KS_ASSERT(degree_bound_a, win_q == WinEntryMerge |-> 32'(map_rdata.degree) < MaxRows)
-  `KS_ASSERT_KNOWN(acq_ready_known_a, acq_ready_o)
   `KS_ASSERT_KNOWN(rsp_valid_known_a, reg_rsp_valid_o)
 
 endmodule

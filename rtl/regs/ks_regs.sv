@@ -53,12 +53,14 @@ module ks_regs
 
   // Identification and capabilities
   localparam logic [31:0] IdValue = 32'h4B53_4C44;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam logic [31:0] Cap0Value = (32'(SOFT_LANES) << 16) | (32'(NUM_HARD_DEC) << 12) |
       32'(MAX_Z);
   localparam logic [31:0] Cap1Value = (32'(NUM_SLOTS) << 16) | (32'(MEMBER_CTX / 4) << 12) |
       32'(HOST_CTX);
-  localparam logic [31:0] Cap2Value = (32'(NumProfiles) << 16) | 32'(NUM_DIES);
+  localparam int unsigned ProgramBit = 24;
+  localparam logic [31:0] Cap2Value = (32'(1) << ProgramBit) | (32'(NumProfiles) << 16) |
+      32'(NUM_DIES);
 
   // Settings at reset
   localparam logic ControlReset = 1'b1;
@@ -209,7 +211,7 @@ module ks_regs
         AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: begin
           is_forward = 1'b1;
         end
-        AddrProfStatus, AddrProfValid: begin
+        AddrProfStatus, AddrProfValid, AddrProfEncodable: begin
           is_forward   = !write;
           is_read_only = 1'b1;
         end

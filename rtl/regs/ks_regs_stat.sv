@@ -29,7 +29,9 @@ module ks_regs_stat
   localparam int unsigned HitsIdx = ReadsIdx + 7;
   localparam int unsigned MissesIdx = ReadsIdx + 8;
   localparam int unsigned TimeoutsIdx = ReadsIdx + 9;
-  localparam int unsigned NumCounters = TimeoutsIdx + 1;
+  localparam int unsigned NumProgStatus = 3;
+  localparam int unsigned ProgBase = TimeoutsIdx + 1;
+  localparam int unsigned NumCounters = ProgBase + NumProgStatus;
   localparam int unsigned IncW = CorrW;
   localparam int unsigned IndexW = $clog2(NumCounters);
 
@@ -70,6 +72,9 @@ module ks_regs_stat
     inc[HitsIdx] = IncW'(stat_q.tracker_hit);
     inc[MissesIdx] = IncW'(stat_q.tracker_miss);
     inc[TimeoutsIdx] = IncW'(stat_q.read_timeout);
+    for (int unsigned s = 0; s < NumProgStatus; s++) begin
+      inc[ProgBase+s] = IncW'(stat_q.prog_cpl && stat_q.prog_status == prog_status_e'(s));
+    end
   end
 
   // Add and saturate, with the clear winning
@@ -112,6 +117,9 @@ module ks_regs_stat
       index = IndexW'(StepBase) + IndexW'((addr_i - AddrStatStepBase) >> 2);
     end else if (addr_i >= AddrStatReads && addr_i <= AddrStatTimeouts) begin
       index = IndexW'(ReadsIdx) + IndexW'((addr_i - AddrStatReads) >> 2);
+    end else if (addr_i >= AddrStatProgCplBase &&
+                 addr_i < AddrStatProgCplBase + ApbAddrW'(4 * NumProgStatus)) begin
+      index = IndexW'(ProgBase) + IndexW'((addr_i - AddrStatProgCplBase) >> 2);
     end else begin
       mapped_o = 1'b0;
     end
@@ -126,7 +134,7 @@ module ks_regs_stat
   `KS_ASSERT(one_decode_a, !(stat_i.hard_dec && stat_i.soft_dec))
   `KS_ASSERT_KNOWN(stat_known_a, {stat_i.cpl, stat_i.read, stat_i.soft_read, stat_i.hard_dec,
                                   stat_i.soft_dec, stat_i.rebuild, stat_i.tracker_hit,
-                                  stat_i.tracker_miss, stat_i.read_timeout})
+                                  stat_i.tracker_miss, stat_i.read_timeout, stat_i.prog_cpl})
   `KS_ASSERT_KNOWN(clear_known_a, clear_i)
   `KS_ASSERT_INIT(
       g_map_check, AddrStatSoftReads == counter_addr(SoftReadsIdx
