@@ -16,7 +16,7 @@
 #define KS_LDPC_ID_RESET                     0x4B534C44u
 
 #define KS_LDPC_VERSION_OFFSET               0x004u
-#define KS_LDPC_VERSION_RESET                0x00010000u
+#define KS_LDPC_VERSION_RESET                0x00010001u
 #define KS_LDPC_VERSION_MINOR_SHIFT          0u
 #define KS_LDPC_VERSION_MINOR_MASK           0x0000FFFFu
 #define KS_LDPC_VERSION_MAJOR_SHIFT          16u
@@ -43,12 +43,14 @@
 #define KS_LDPC_CAP1_NUM_SLOTS_MASK          0x03FF0000u
 
 #define KS_LDPC_CAP2_OFFSET                  0x010u
-#define KS_LDPC_CAP2_RESET_ENT               0x00100080u
-#define KS_LDPC_CAP2_RESET_CLI               0x00100020u
+#define KS_LDPC_CAP2_RESET_ENT               0x01100080u
+#define KS_LDPC_CAP2_RESET_CLI               0x01100020u
 #define KS_LDPC_CAP2_NUM_DIES_SHIFT          0u
 #define KS_LDPC_CAP2_NUM_DIES_MASK           0x000001FFu
 #define KS_LDPC_CAP2_PROFILES_SHIFT          16u
 #define KS_LDPC_CAP2_PROFILES_MASK           0x001F0000u
+#define KS_LDPC_CAP2_PROGRAM_SHIFT           24u
+#define KS_LDPC_CAP2_PROGRAM_MASK            0x01000000u
 
 /* Control and status */
 #define KS_LDPC_CONTROL_OFFSET               0x014u
@@ -123,6 +125,12 @@
 #define KS_LDPC_PROF_VALID_VALID_MASK        0x0000FFFFu
 #define KS_LDPC_PROF_VALID_IN_USE_SHIFT      16u
 #define KS_LDPC_PROF_VALID_IN_USE_MASK       0xFFFF0000u
+
+/* Profiles whose parity part the encoder accepts */
+#define KS_LDPC_PROF_ENCODABLE_OFFSET        0x054u
+#define KS_LDPC_PROF_ENCODABLE_RESET         0x00000000u
+#define KS_LDPC_PROF_ENCODABLE_ENCODABLE_SHIFT 0u
+#define KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK  0x0000FFFFu
 
 /* LLR table, index {profile, page type, bucket, seven strobes, soft index} */
 #define KS_LDPC_LLR_ADDR_OFFSET              0x060u
@@ -283,7 +291,8 @@
 #define KS_LDPC_ERRLOG_DEPTH                 32u
 
 /* Statistics, 32-bit saturating counters. STAT_CPL is indexed by completion
- * status and STAT_STEP by the step of an OK completion. */
+ * status, STAT_STEP by the step of an OK completion and STAT_PROG_CPL by
+ * program completion status. */
 #define KS_LDPC_STAT_CPL_OFFSET              0x300u
 #define KS_LDPC_STAT_CPL_RESET               0x00000000u
 #define KS_LDPC_STAT_CPL_COUNT               6u
@@ -310,6 +319,9 @@
 #define KS_LDPC_STAT_TRACKER_MISSES_RESET    0x00000000u
 #define KS_LDPC_STAT_TIMEOUTS_OFFSET         0x364u
 #define KS_LDPC_STAT_TIMEOUTS_RESET          0x00000000u
+#define KS_LDPC_STAT_PROG_CPL_OFFSET         0x370u
+#define KS_LDPC_STAT_PROG_CPL_RESET          0x00000000u
+#define KS_LDPC_STAT_PROG_CPL_COUNT          3u
 
 /* A write of 1 to ALL clears every counter */
 #define KS_LDPC_STAT_CLEAR_OFFSET            0x3F0u
@@ -327,6 +339,7 @@
 #define KS_LDPC_ERR_DESCRIPTOR               0x07u
 #define KS_LDPC_ERR_STRIPE_MEMBERS           0x08u
 #define KS_LDPC_ERR_REBUILD_CRC              0x09u
+#define KS_LDPC_ERR_PROG_READ                0x0Au
 #define KS_LDPC_ERR_PROFILE_BUSY             0x10u
 #define KS_LDPC_ERR_PROFILE_GEOMETRY         0x11u
 #define KS_LDPC_ERR_PROFILE_ENTRY            0x12u
@@ -338,11 +351,26 @@
 #define KS_LDPC_ERR_APB_READ_ONLY            0x21u
 #define KS_LDPC_ERR_APB_VALUE                0x22u
 
-/* Causes of a DESC_ERROR, bits 18:16 of the ErrDescriptor info */
+/* Info of ErrDescriptor, PROGRAM set for a program descriptor */
+#define KS_LDPC_DESC_INFO_TAG_SHIFT          0u
+#define KS_LDPC_DESC_INFO_TAG_MASK           0x0000FFFFu
+#define KS_LDPC_DESC_INFO_CAUSE_SHIFT        16u
+#define KS_LDPC_DESC_INFO_CAUSE_MASK         0x00070000u
+#define KS_LDPC_DESC_INFO_PROGRAM_SHIFT      19u
+#define KS_LDPC_DESC_INFO_PROGRAM_MASK       0x00080000u
+
+/* Causes of a DESC_ERROR */
 #define KS_LDPC_DESC_CAUSE_PROFILE           1u
 #define KS_LDPC_DESC_CAUSE_DIE               2u
 #define KS_LDPC_DESC_CAUSE_ALIGN             3u
 #define KS_LDPC_DESC_CAUSE_STRIPE            4u
+#define KS_LDPC_DESC_CAUSE_NOT_ENCODABLE     5u
+
+/* Info of ErrProgRead, the rresp of the first failing beat */
+#define KS_LDPC_PROG_READ_INFO_TAG_SHIFT     0u
+#define KS_LDPC_PROG_READ_INFO_TAG_MASK      0x0000FFFFu
+#define KS_LDPC_PROG_READ_INFO_RRESP_SHIFT   16u
+#define KS_LDPC_PROG_READ_INFO_RRESP_MASK    0x00030000u
 
 /* Completion status */
 #define KS_LDPC_CPL_STATUS_OK                0u
@@ -351,6 +379,11 @@
 #define KS_LDPC_CPL_STATUS_DESC_ERROR        3u
 #define KS_LDPC_CPL_STATUS_FLASH_ERROR       4u
 #define KS_LDPC_CPL_STATUS_WRITE_ERROR       5u
+
+/* Program completion status */
+#define KS_LDPC_PROG_STATUS_OK               0u
+#define KS_LDPC_PROG_STATUS_DESC_ERROR       1u
+#define KS_LDPC_PROG_STATUS_READ_ERROR       2u
 
 /* Recovery step of a completion */
 #define KS_LDPC_CPL_STEP_FIRST_READ          0u

@@ -15,14 +15,17 @@ import sys
 
 DEFINE = re.compile(r"^#define\s+(KS_LDPC_\w+)\s+(0x[0-9A-Fa-f]+|[0-9]+)u?\s*$")
 ADDR = re.compile(r"^\s*localparam\s+logic\s+\[ApbAddrW-1:0\]\s+(Addr\w+)\s*=\s*12'h([0-9A-Fa-f]+);")
+MEMBER = re.compile(r"^\s*(\w+)\s*=\s*[0-9]+'[bdh][0-9A-Fa-f_]+,?\s*$")
 GUARD = re.compile(r"^#(ifndef|define|endif)\s*(/\*.*\*/)?\s*(KS_LDPC_REGS_H)?\s*(/\*.*\*/)?\s*$")
 
-# Header prefixes of constants and the ks_pkg enum prefixes they must match
+# Header prefixes of constants and the ks_pkg enum prefixes they may match,
+# the first prefix that names an enum member being taken
 CONSTANT_GROUPS = [
-    ("KS_LDPC_ERR_", "Err"),
-    ("KS_LDPC_CPL_STATUS_", "Status"),
-    ("KS_LDPC_CPL_STEP_", "Step"),
-    ("KS_LDPC_DESC_CAUSE_", "DescBad"),
+    ("KS_LDPC_ERR_", ["Err"]),
+    ("KS_LDPC_CPL_STATUS_", ["Status"]),
+    ("KS_LDPC_CPL_STEP_", ["Step"]),
+    ("KS_LDPC_DESC_CAUSE_", ["DescBad", "Desc"]),
+    ("KS_LDPC_PROG_STATUS_", ["Prog"]),
 ]
 
 
@@ -91,10 +94,14 @@ def main():
 
     # Match the registers with the package addresses both ways
     addresses = {}
+    members = set()
     for line in open(pkg, encoding="ascii"):
         match = ADDR.match(line)
         if match:
             addresses[match.group(1)] = int(match.group(2), 16)
+        match = MEMBER.match(line)
+        if match:
+            members.add(match.group(1))
     result(len(addresses) > 0, f"no register addresses found in {pkg}")
     address_checks = []
     for reg, offset, _ in registers:
@@ -143,11 +150,15 @@ def main():
 
     # Write the expected values for the testbench
     constants = []
-    for prefix, enum_prefix in CONSTANT_GROUPS:
+    for prefix, enum_prefixes in CONSTANT_GROUPS:
         group = [(n, v) for n, v in defines.items() if n.startswith(prefix)]
         result(len(group) > 0, f"no constants named {prefix}*")
         for name, value in group:
-            constants.append((name, enum_prefix + camel(name[len(prefix):]), value))
+            candidates = [p + camel(name[len(prefix):]) for p in enum_prefixes]
+            found = [c for c in candidates if c in members]
+            result(len(found) > 0, f"{name} matches no enum member of the package ({candidates})")
+            if found:
+                constants.append((name, found[0], value))
 
     with open(out_svh, "w", encoding="ascii") as out:
         out.write(f"localparam int unsigned NumRegs = {len(registers)};\n")

@@ -16,9 +16,24 @@ module tb_regs_header;
   parameter int unsigned NUM_DIES = 128;
 
   localparam longint unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned NumCounters = 23;
+  localparam int unsigned NumCounters = 26;
   localparam logic [31:0] StatMax = 32'hFFFF_FFFF;
   localparam int unsigned ProfileSource = 2;
+  localparam int unsigned EncoderSource = 6;
+  localparam int unsigned LogDepth = 32;
+
+  // Figures of the register map in the specification
+  localparam logic [31:0] SpecVersion = 32'h0001_0001;
+  localparam logic [31:0] SpecCap2 = 32'h0100_0000 | (32'd16 << 16) | 32'(NUM_DIES);
+  localparam logic [11:0] SpecProfEncodable = 12'h054;
+  localparam logic [31:0] SpecEncodableMask = 32'h0000_FFFF;
+  localparam logic [11:0] SpecStatProgCpl = 12'h370;
+  localparam int unsigned SpecProgStatuses = 3;
+  localparam logic [7:0] SpecErrProgRead = 8'h0A;
+  localparam logic [31:0] SpecCauseMask = 32'h0007_0000;
+  localparam logic [31:0] SpecProgramMask = 32'h0008_0000;
+  localparam int unsigned SpecCauseNotEncodable = 5;
+  localparam logic [31:0] SpecRrespMask = 32'h0003_0000;
 
   // Compare one header constant with its ks_pkg value
   function automatic void check_constant(input string name, input logic [31:0] rtl,
@@ -141,7 +156,7 @@ module tb_regs_header;
 
   ks_profile #(
       .MAX_Z        (MAX_Z),
-      .NUM_MAP_PORTS(NUM_HARD_DEC)
+      .NUM_MAP_PORTS(NUM_HARD_DEC + 1)
   ) u_profile (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -157,6 +172,14 @@ module tb_regs_header;
       .rel_valid_i       (1'b0),
       .rel_ready_o       (),
       .rel_profile_i     ('0),
+      .enc_acq_valid_i    (1'b0),
+      .enc_acq_ready_o    (),
+      .enc_acq_profile_i  ('0),
+      .enc_acq_rsp_valid_o(),
+      .enc_acq_rsp_o      (),
+      .enc_rel_valid_i    (1'b0),
+      .enc_rel_ready_o    (),
+      .enc_rel_profile_i  ('0),
       .map_req_valid_i   ('0),
       .map_req_ready_o   (),
       .map_req_profile_i ('0),
@@ -271,7 +294,8 @@ module tb_regs_header;
   endtask
 
   // Statistics events and their reference counts, indexed like the header
-  // registers: STAT_CPL[0..5], STAT_STEP[0..6], then READS to TIMEOUTS
+  // registers: STAT_CPL[0..5], STAT_STEP[0..6], READS to TIMEOUTS, then
+  // STAT_PROG_CPL[0..2]
   typedef enum int {
     EvNone,
     EvRandom,
@@ -283,6 +307,8 @@ module tb_regs_header;
 
   localparam int unsigned StepIdx = 6;
   localparam int unsigned ReadsIdx = 13;
+  localparam int unsigned ProgIdx = 23;
+  localparam int unsigned NumKinds = 17;
 
   ev_mode_e ev_mode = EvNone;
   bit ev_limited = 1'b0;
@@ -296,7 +322,9 @@ module tb_regs_header;
   int unsigned events = 0;
 
   function automatic logic [ApbAddrW-1:0] counter_addr(input int unsigned k);
-    if (k < StepIdx) begin
+    if (k >= ProgIdx) begin
+      return ApbAddrW'(KS_LDPC_STAT_PROG_CPL_OFFSET + 4 * (k - ProgIdx));
+    end else if (k < StepIdx) begin
       return ApbAddrW'(KS_LDPC_STAT_CPL_OFFSET + 4 * k);
     end else if (k < ReadsIdx) begin
       return ApbAddrW'(KS_LDPC_STAT_STEP_OFFSET + 4 * (k - StepIdx));
@@ -323,6 +351,9 @@ module tb_regs_header;
     add[ReadsIdx+7] = e.tracker_hit;
     add[ReadsIdx+8] = e.tracker_miss;
     add[ReadsIdx+9] = e.read_timeout;
+    if (e.prog_cpl && int'(e.prog_status) < SpecProgStatuses) begin
+      add[ProgIdx+int'(e.prog_status)] = 1;
+    end
   endfunction
 
   function automatic stat_evt_t make_event();
@@ -345,11 +376,14 @@ module tb_regs_header;
         e.tracker_hit = $urandom_range(0, 99) < ev_pct;
         e.tracker_miss = $urandom_range(0, 99) < ev_pct;
         e.read_timeout = $urandom_range(0, 99) < ev_pct;
+        e.prog_cpl = $urandom_range(0, 99) < ev_pct;
+        e.prog_status = prog_status_e'($urandom_range(0, SpecProgStatuses - 1));
       end
       EvAll: begin
         e = '1;
         e.status = StatusOk;
         e.step = step_e'(cycle % 7);
+        e.prog_status = prog_status_e'(cycle % SpecProgStatuses);
         e.hard_dec = cycle % 2 == 0;
         e.soft_dec = cycle % 2 == 1;
         e.iterations = 8'(cycle);
@@ -380,7 +414,11 @@ module tb_regs_header;
             10: e.rebuild = 1'b1;
             11: e.tracker_hit = 1'b1;
             12: e.tracker_miss = 1'b1;
-            default: e.read_timeout = 1'b1;
+            13: e.read_timeout = 1'b1;
+            default: begin
+              e.prog_cpl = 1'b1;
+              e.prog_status = prog_status_e'(ev_kind - 14);
+            end
           endcase
         end
       end
@@ -610,7 +648,9 @@ module tb_regs_header;
   task automatic test_refusals();
     logic [31:0] data;
     bit error;
-    logic [ApbAddrW-1:0] unmapped[11] = '{
+    logic [ApbAddrW-1:0] unmapped[17] = '{
+        12'h058,
+        12'h05C,
         12'h0B8,
         12'h0BC,
         12'h0CC,
@@ -619,6 +659,10 @@ module tb_regs_header;
         12'h31C,
         12'h33C,
         12'h368,
+        12'h36C,
+        12'h372,
+        12'h37C,
+        12'h380,
         12'h3EC,
         12'h3F4,
         12'h3F2
@@ -667,6 +711,12 @@ module tb_regs_header;
     $display("[%0d] read-only and unmapped addresses", cycle);
     expect_refused(KS_LDPC_TRACKER_STATUS_OFFSET, 32'h1, KS_LDPC_ERR_APB_READ_ONLY,
                    "TRACKER_STATUS write");
+    expect_refused(KS_LDPC_PROF_STATUS_OFFSET, $urandom(), KS_LDPC_ERR_APB_READ_ONLY,
+                   "PROF_STATUS write");
+    expect_refused(KS_LDPC_PROF_VALID_OFFSET, $urandom(), KS_LDPC_ERR_APB_READ_ONLY,
+                   "PROF_VALID write");
+    expect_refused(KS_LDPC_PROF_ENCODABLE_OFFSET, 32'hFFFF_FFFF, KS_LDPC_ERR_APB_READ_ONLY,
+                   "PROF_ENCODABLE write");
     for (int unsigned k = 0; k < NumCounters; k++) begin
       expect_refused(counter_addr(k), $urandom(), KS_LDPC_ERR_APB_READ_ONLY, $sformatf(
                      "counter %0d write", k));
@@ -680,6 +730,102 @@ module tb_regs_header;
     end
     expect_read(KS_LDPC_STAT_CLEAR_OFFSET, '0, "STAT_CLEAR reads 0");
     expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, '0, "log empty after the refusals");
+  endtask
+
+  // Addresses, fields and values of the program path against the specification
+  task automatic test_spec_figures();
+    $display("[%0d] program path registers against the specification", cycle);
+    check_constant("VERSION reset", KS_LDPC_VERSION_RESET, SpecVersion);
+    for (int unsigned i = 0; i < NumRegs; i++) begin
+      if (RegName[i] == "KS_LDPC_CAP2") begin
+        check_constant("CAP2 reset of this build", RegReset[i], SpecCap2);
+      end
+    end
+    check_constant("CAP2 PROGRAM field", KS_LDPC_CAP2_PROGRAM_MASK, 32'h0100_0000);
+    check_constant("CAP2 PROGRAM shift", KS_LDPC_CAP2_PROGRAM_SHIFT, 24);
+    check_constant("PROF_ENCODABLE offset", KS_LDPC_PROF_ENCODABLE_OFFSET, 32'(SpecProfEncodable));
+    check_constant("PROF_ENCODABLE field", KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK,
+                   SpecEncodableMask);
+    check_constant("STAT_PROG_CPL offset", KS_LDPC_STAT_PROG_CPL_OFFSET, 32'(SpecStatProgCpl));
+    check_constant("STAT_PROG_CPL count", KS_LDPC_STAT_PROG_CPL_COUNT, SpecProgStatuses);
+    check_constant("ErrProgRead code", KS_LDPC_ERR_PROG_READ, 32'(SpecErrProgRead));
+    check_constant("ErrDescriptor cause field", KS_LDPC_DESC_INFO_CAUSE_MASK, SpecCauseMask);
+    check_constant("ErrDescriptor program field", KS_LDPC_DESC_INFO_PROGRAM_MASK,
+                   SpecProgramMask);
+    check_constant("cause not encodable", KS_LDPC_DESC_CAUSE_NOT_ENCODABLE,
+                   SpecCauseNotEncodable);
+    check_constant("ErrProgRead rresp field", KS_LDPC_PROG_READ_INFO_RRESP_MASK, SpecRrespMask);
+    check_constant("program status READ_ERROR", KS_LDPC_PROG_STATUS_READ_ERROR,
+                   SpecProgStatuses - 1);
+    expect_read(KS_LDPC_VERSION_OFFSET, SpecVersion, "VERSION");
+    expect_read(KS_LDPC_CAP2_OFFSET, SpecCap2, "CAP2");
+    tb_check(get(SpecCap2, KS_LDPC_CAP2_PROGRAM_MASK, KS_LDPC_CAP2_PROGRAM_SHIFT) == 1,
+             "CAP2.PROGRAM set");
+  endtask
+
+  // Write one profile load through the register file
+  task automatic load_profile(input int unsigned p, input int unsigned mb, input int unsigned nb,
+                              input int unsigned z, input logic [31:0] entries[$]);
+    reg_write(KS_LDPC_PROF_GEOM_OFFSET, put(
+              mb, KS_LDPC_PROF_GEOM_MB_MASK, KS_LDPC_PROF_GEOM_MB_SHIFT) | put(
+              nb, KS_LDPC_PROF_GEOM_NB_MASK, KS_LDPC_PROF_GEOM_NB_SHIFT) | put(
+              z, KS_LDPC_PROF_GEOM_Z_MASK, KS_LDPC_PROF_GEOM_Z_SHIFT));
+    reg_write(KS_LDPC_PROF_CMD_OFFSET, put(
+              p, KS_LDPC_PROF_CMD_PROFILE_MASK, KS_LDPC_PROF_CMD_PROFILE_SHIFT) | put(
+              KS_LDPC_PROF_CMD_OPEN, KS_LDPC_PROF_CMD_CMD_MASK, KS_LDPC_PROF_CMD_CMD_SHIFT));
+    foreach (entries[i]) begin
+      reg_write(KS_LDPC_PROF_ENTRY_OFFSET, entries[i]);
+    end
+  endtask
+
+  function automatic logic [31:0] entry(input int unsigned row, input int unsigned col,
+                                        input int unsigned shift);
+    return put(row, KS_LDPC_PROF_ENTRY_ROW_MASK, KS_LDPC_PROF_ENTRY_ROW_SHIFT) |
+        put(col, KS_LDPC_PROF_ENTRY_COL_MASK, KS_LDPC_PROF_ENTRY_COL_SHIFT) |
+        put(shift, KS_LDPC_PROF_ENTRY_SHIFT_MASK, KS_LDPC_PROF_ENTRY_SHIFT_SHIFT);
+  endfunction
+
+  // PROF_ENCODABLE through the register file, for a profile of the encoder's
+  // parity structure (mb = 3, kb = 1, r = 1) and one with a shifted diagonal
+  task automatic test_profile_window();
+    logic [31:0] commit;
+    logic [31:0] abort;
+    logic [31:0] entries[$];
+    $display("[%0d] PROF_ENCODABLE through the register file", cycle);
+    commit = put(KS_LDPC_PROF_CMD_COMMIT, KS_LDPC_PROF_CMD_CMD_MASK, KS_LDPC_PROF_CMD_CMD_SHIFT);
+    abort = put(KS_LDPC_PROF_CMD_ABORT, KS_LDPC_PROF_CMD_CMD_MASK, KS_LDPC_PROF_CMD_CMD_SHIFT);
+    entries = '{
+        entry(0, 0, 5),
+        entry(0, 1, 7),
+        entry(0, 2, 0),
+        entry(1, 3, 0),
+        entry(1, 1, 30),
+        entry(1, 2, 0),
+        entry(2, 0, 1),
+        entry(2, 1, 7),
+        entry(2, 3, 0)
+    };
+    load_profile(9, 3, 4, 32, entries);
+    reg_write(KS_LDPC_PROF_CMD_OFFSET, commit);
+    entries[5] = entry(1, 2, 3);
+    load_profile(4, 3, 4, 32, entries);
+    reg_write(KS_LDPC_PROF_CMD_OFFSET, commit);
+    expect_read(KS_LDPC_PROF_VALID_OFFSET, put(
+                (1 << 9) | (1 << 4), KS_LDPC_PROF_VALID_VALID_MASK, KS_LDPC_PROF_VALID_VALID_SHIFT
+                ), "PROF_VALID after two loads");
+    expect_read(KS_LDPC_PROF_ENCODABLE_OFFSET, put(
+                1 << 9, KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK,
+                KS_LDPC_PROF_ENCODABLE_ENCODABLE_SHIFT), "PROF_ENCODABLE of profile 9 only");
+
+    // Reopen the encodable profile, then abort the load
+    entries.delete();
+    load_profile(9, 3, 4, 32, entries);
+    expect_read(KS_LDPC_PROF_ENCODABLE_OFFSET, '0, "PROF_ENCODABLE cleared by OPEN");
+    reg_write(KS_LDPC_PROF_CMD_OFFSET, abort);
+    expect_read(KS_LDPC_PROF_ENCODABLE_OFFSET, '0, "PROF_ENCODABLE clear after ABORT");
+    expect_read(KS_LDPC_PROF_VALID_OFFSET, put(
+                1 << 4, KS_LDPC_PROF_VALID_VALID_MASK, KS_LDPC_PROF_VALID_VALID_SHIFT),
+                "PROF_VALID after the abort");
   endtask
 
   // The tracker clear pulse and the busy flag
@@ -710,7 +856,7 @@ module tb_regs_header;
   task automatic test_statistics();
     $display("[%0d] statistics: one event kind at a time", cycle);
     ev_pct = 60;
-    for (int unsigned kind = 0; kind < 14; kind++) begin
+    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
       ev_kind = kind;
       ev_mode = EvOne;
       repeat ($urandom_range(5, 40)) @(negedge clk);
@@ -789,21 +935,73 @@ module tb_regs_header;
     check_counters("cleared after saturation");
   endtask
 
+  // Present one entry from every source in one cycle, with the register
+  // file's own entry for an unmapped read in that cycle too
+  task automatic log_all_sources(input logic [11:0] unmapped_addr);
+    logic [31:0] data;
+    bit error;
+    fork
+      apb(1'b0, unmapped_addr, '0, data, error);
+      begin
+        repeat (2) @(negedge clk);
+        for (int unsigned s = 0; s < NumErrSources; s++) begin
+          src_valid[s] = 1'b1;
+          src_err[s]   = '{code: ErrStaleBeat, info: ErrInfoW'(24'h5A0000 | s)};
+        end
+
+        // Log the encoder's own kinds of entry as source 6
+        src_err[EncoderSource] = '{
+            code: err_code_e'(KS_LDPC_ERR_DESCRIPTOR),
+            info: ErrInfoW'(put(
+                32'h1234, KS_LDPC_DESC_INFO_TAG_MASK, KS_LDPC_DESC_INFO_TAG_SHIFT) | put(
+                KS_LDPC_DESC_CAUSE_NOT_ENCODABLE, KS_LDPC_DESC_INFO_CAUSE_MASK,
+                KS_LDPC_DESC_INFO_CAUSE_SHIFT) | KS_LDPC_DESC_INFO_PROGRAM_MASK)
+        };
+        @(negedge clk);
+        src_valid = '0;
+      end
+    join
+    tb_check(error, $sformatf("unmapped read of 0x%03h beside the sources", unmapped_addr));
+  endtask
+
   // Entries of every source in one cycle are logged in source order
   task automatic test_log_order();
-    $display("[%0d] error log order of %0d sources", cycle, NumErrSources);
-    @(negedge clk);
+    logic [31:0] want;
+    $display("[%0d] error log order of %0d sources and the register file", cycle, NumErrSources);
+    log_all_sources(12'h37C);
+    repeat (3) @(negedge clk);
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, NumErrSources + 1, "entries held");
     for (int unsigned s = 0; s < NumErrSources; s++) begin
-      src_valid[s] = 1'b1;
-      src_err[s]   = '{code: ErrStaleBeat, info: ErrInfoW'(24'h5A0000 | s)};
+      if (s == EncoderSource) begin
+        expect_log(KS_LDPC_ERR_DESCRIPTOR, 24'h0D_1234, "encoder source, program cause 5");
+      end else begin
+        expect_log(KS_LDPC_ERR_STALE_BEAT, 24'h5A0000 | 24'(s), $sformatf("source %0d", s));
+      end
+    end
+    expect_log(KS_LDPC_ERR_APB_UNMAPPED, 24'h00037C, "register file entry last");
+
+    // Leave room for three, so the first three sources are kept
+    $display("[%0d] error log with room for three of %0d entries", cycle, NumErrSources + 1);
+    for (int unsigned k = 0; k < LogDepth - 3; k++) begin
+      @(negedge clk);
+      src_valid[0] = 1'b1;
+      src_err[0]   = '{code: ErrProgRead, info: ErrInfoW'(k)};
     end
     @(negedge clk);
     src_valid = '0;
+    log_all_sources(12'h058);
     repeat (3) @(negedge clk);
-    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, NumErrSources, "entries held");
-    for (int unsigned s = 0; s < NumErrSources; s++) begin
-      expect_log(KS_LDPC_ERR_STALE_BEAT, 24'h5A0000 | 24'(s), $sformatf("source %0d", s));
+    want = put(LogDepth, KS_LDPC_ERRLOG_STATUS_HELD_MASK, KS_LDPC_ERRLOG_STATUS_HELD_SHIFT) |
+        put(NumErrSources - 2, KS_LDPC_ERRLOG_STATUS_LOST_MASK, KS_LDPC_ERRLOG_STATUS_LOST_SHIFT);
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, want, "log full, the last five entries lost");
+    for (int unsigned k = 0; k < LogDepth - 3; k++) begin
+      expect_log(KS_LDPC_ERR_PROG_READ, 24'(k), "filler entry");
     end
+    for (int unsigned s = 0; s < 3; s++) begin
+      expect_log(KS_LDPC_ERR_STALE_BEAT, 24'h5A0000 | 24'(s), $sformatf("kept source %0d", s));
+    end
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, '0, "log empty");
+    reg_write(KS_LDPC_IRQ_STATUS_OFFSET, KS_LDPC_IRQ_LOG_ADDED | KS_LDPC_IRQ_LOG_OVERFLOW);
   endtask
 
   // Reset under traffic, then an access in the first cycle after reset
@@ -853,8 +1051,10 @@ module tb_regs_header;
     // Compare the header's codes and addresses with the shared package
     check_constants();
 
+    test_spec_figures();
     test_readback();
     test_refusals();
+    test_profile_window();
     test_tracker();
     test_log_order();
     test_statistics();

@@ -346,6 +346,7 @@ module ks_profile
               rsp_d.error = 1'b0;
               valid_d[cmd_profile] = 1'b0;
               encodable_d[cmd_profile] = 1'b0;
+              parity_d[cmd_profile] = '0;
               parity_open = 1'b1;
               count_d[cmd_profile] = '0;
               gen_d[cmd_profile] = gen_q[cmd_profile] + 1'b1;
