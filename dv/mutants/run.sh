@@ -142,7 +142,7 @@ build_model() {
         dv/lib/ks_tb_stream_source.sv dv/stripe/tb_member_path.sv --top-module tb_member_path
       ;;
     profile)
-      verilator "${vflags[@]}" -Irtl/lib -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv \
+      verilator "${vflags[@]}" -Irtl/lib -Idv/profile -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv \
         rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv \
         rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile_parity.sv \
         rtl/profile/ks_profile_use.sv rtl/profile/ks_profile.sv dv/lib/ks_unit_tb_pkg.sv \

@@ -1,4 +1,4 @@
-// Profile unit testbench for the soft decoder ports
+// Profile unit testbench
 
 // Model state is updated with blocking assignments in clocked processes
 /* verilator lint_off BLKSEQ */
@@ -8,6 +8,7 @@ module tb_profile;
   import ks_unit_tb_pkg::*;
 
   parameter int unsigned MAX_Z = 256;
+  parameter int unsigned NUM_MAP_PORTS = 4;
 
   localparam longint unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned LlrEntries = 4096;
@@ -15,7 +16,11 @@ module tb_profile;
   localparam int unsigned ClearLimit = 520;
   localparam int unsigned ListLatency = 3;
   localparam int unsigned SetLatency = 2;
-  localparam int unsigned NumMapPorts = 1;
+  localparam int unsigned MinZ = 32;
+  localparam int unsigned ZStep = 16;
+  localparam int unsigned NumClients = 2;
+  localparam int unsigned ReadClient = 0;
+  localparam int unsigned ProgClient = 1;
 
   typedef struct {
     int unsigned row;
@@ -24,10 +29,24 @@ module tb_profile;
   } entry_t;
 
   typedef enum logic [1:0] {
+    CmdNone   = 2'd0,
     CmdOpen   = 2'd1,
     CmdCommit = 2'd2,
     CmdAbort  = 2'd3
   } cmd_e;
+
+  // Answer that the model expects for one register window access
+  typedef struct {
+    bit error;
+    bit check_rdata;
+    logic [31:0] rdata;
+  } win_expect_t;
+
+  // Read acquire answer and the edge of its handshake
+  typedef struct {
+    longint unsigned edge_cycle;
+    acquire_rsp_t rsp;
+  } read_answer_t;
 
   string test_name;
 
@@ -52,6 +71,17 @@ module tb_profile;
   logic reg_rsp_valid;
   reg_rsp_t reg_rsp;
 
+  logic [NumClients-1:0] acq_valid = '0;
+  logic [NumClients-1:0] acq_ready;
+  profile_t [NumClients-1:0] acq_profile = '0;
+  logic read_rsp_valid;
+  acquire_rsp_t read_rsp;
+  logic prog_rsp_valid;
+  enc_acquire_rsp_t prog_rsp;
+  logic [NumClients-1:0] rel_valid = '0;
+  logic [NumClients-1:0] rel_ready;
+  profile_t [NumClients-1:0] rel_profile = '0;
+
   logic list_req_valid = 1'b0;
   logic list_req_ready;
   profile_t list_req_profile = '0;
@@ -59,12 +89,12 @@ module tb_profile;
   logic list_ready = 1'b0;
   circ_beat_t list_beat;
 
-  logic map_req_valid = 1'b0;
-  logic map_req_ready;
-  profile_t map_req_profile = '0;
-  logic map_valid;
-  logic map_ready = 1'b0;
-  colmap_beat_t map_beat;
+  logic [NUM_MAP_PORTS-1:0] map_req_valid = '0;
+  logic [NUM_MAP_PORTS-1:0] map_req_ready;
+  profile_t [NUM_MAP_PORTS-1:0] map_req_profile = '0;
+  logic [NUM_MAP_PORTS-1:0] map_valid;
+  logic [NUM_MAP_PORTS-1:0] map_ready = '0;
+  colmap_beat_t [NUM_MAP_PORTS-1:0] map_beat;
 
   logic llr_req_valid = 1'b0;
   logic llr_req_ready;
@@ -79,69 +109,400 @@ module tb_profile;
 
   ks_profile #(
       .MAX_Z        (MAX_Z),
-      .NUM_MAP_PORTS(NumMapPorts)
+      .NUM_MAP_PORTS(NUM_MAP_PORTS)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .reg_req_valid_i   (reg_req_valid),
-      .reg_req_i         (reg_req),
-      .reg_rsp_valid_o   (reg_rsp_valid),
-      .reg_rsp_o         (reg_rsp),
-      .acq_valid_i       (1'b0),
-      .acq_ready_o       (),
-      .acq_profile_i     ('0),
-      .acq_rsp_valid_o   (),
-      .acq_rsp_o         (),
-      .rel_valid_i       (1'b0),
-      .rel_ready_o       (),
-      .rel_profile_i     ('0),
-      .map_req_valid_i   (map_req_valid),
-      .map_req_ready_o   (map_req_ready),
-      .map_req_profile_i (map_req_profile),
-      .map_valid_o       (map_valid),
-      .map_ready_i       (map_ready),
-      .map_o             (map_beat),
-      .list_req_valid_i  (list_req_valid),
-      .list_req_ready_o  (list_req_ready),
-      .list_req_profile_i(list_req_profile),
-      .list_valid_o      (list_valid),
-      .list_ready_i      (list_ready),
-      .list_o            (list_beat),
-      .llr_req_valid_i   (llr_req_valid),
-      .llr_req_ready_o   (llr_req_ready),
-      .llr_req_i         (llr_req),
-      .llr_rsp_valid_o   (llr_rsp_valid),
-      .llr_rsp_o         (llr_rsp),
-      .inval_valid_o     (inval_valid),
-      .inval_profile_o   (inval_profile),
-      .err_valid_o       (err_valid),
-      .err_o             (err)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .reg_req_valid_i    (reg_req_valid),
+      .reg_req_i          (reg_req),
+      .reg_rsp_valid_o    (reg_rsp_valid),
+      .reg_rsp_o          (reg_rsp),
+      .acq_valid_i        (acq_valid[ReadClient]),
+      .acq_ready_o        (acq_ready[ReadClient]),
+      .acq_profile_i      (acq_profile[ReadClient]),
+      .acq_rsp_valid_o    (read_rsp_valid),
+      .acq_rsp_o          (read_rsp),
+      .rel_valid_i        (rel_valid[ReadClient]),
+      .rel_ready_o        (rel_ready[ReadClient]),
+      .rel_profile_i      (rel_profile[ReadClient]),
+      .enc_acq_valid_i    (acq_valid[ProgClient]),
+      .enc_acq_ready_o    (acq_ready[ProgClient]),
+      .enc_acq_profile_i  (acq_profile[ProgClient]),
+      .enc_acq_rsp_valid_o(prog_rsp_valid),
+      .enc_acq_rsp_o      (prog_rsp),
+      .enc_rel_valid_i    (rel_valid[ProgClient]),
+      .enc_rel_ready_o    (rel_ready[ProgClient]),
+      .enc_rel_profile_i  (rel_profile[ProgClient]),
+      .map_req_valid_i    (map_req_valid),
+      .map_req_ready_o    (map_req_ready),
+      .map_req_profile_i  (map_req_profile),
+      .map_valid_o        (map_valid),
+      .map_ready_i        (map_ready),
+      .map_o              (map_beat),
+      .list_req_valid_i   (list_req_valid),
+      .list_req_ready_o   (list_req_ready),
+      .list_req_profile_i (list_req_profile),
+      .list_valid_o       (list_valid),
+      .list_ready_i       (list_ready),
+      .list_o             (list_beat),
+      .llr_req_valid_i    (llr_req_valid),
+      .llr_req_ready_o    (llr_req_ready),
+      .llr_req_i          (llr_req),
+      .llr_rsp_valid_o    (llr_rsp_valid),
+      .llr_rsp_o          (llr_rsp),
+      .inval_valid_o      (inval_valid),
+      .inval_profile_o    (inval_profile),
+      .err_valid_o        (err_valid),
+      .err_o              (err)
   );
 
-  // Reference state of the profiles and the LLR table
+  // Reference state of the profiles, changed by the model process at the
+  // clock edge at which the unit changes its own
   entry_t prof_entries[NumProfiles][$];
   bit prof_valid[NumProfiles];
   geom_t prof_geom[NumProfiles];
   gen_t prof_gen[NumProfiles];
-  logic [LlrDataW-1:0] llr_model[LlrEntries];
-  int unsigned llr_index;
+  bit prof_enc[NumProfiles];
+  parity_info_t prof_parity[NumProfiles];
+  int unsigned prof_use[NumProfiles];
+
+  // Reference state of the load window
+  geom_t win_geom;
+  bit load_open;
+  int unsigned load_num;
+  bit load_failed;
+  entry_t load_entries[$];
+  bit cmd_pending;
+  reg_req_t cmd_req;
+  win_expect_t win_expect[$];
+  err_t err_expected[$];
   int unsigned inval_expected[$];
 
-  task automatic reset_model();
+  // LLR table
+  logic [LlrDataW-1:0] llr_model[LlrEntries];
+  int unsigned llr_index;
+
+  // Uses held by each client, and the answers seen
+  profile_t held[NumClients][$];
+  read_answer_t read_due[$];
+  bit prog_due;
+  enc_acquire_rsp_t prog_want;
+  int read_latency = -1;
+  acquire_rsp_t read_answers[$];
+  enc_acquire_rsp_t prog_answers[$];
+
+  // Events that the acquire tests must reach
+  int unsigned both_acquired = 0;
+  int unsigned both_acquired_same = 0;
+  int unsigned both_released = 0;
+  int unsigned both_released_same = 0;
+  int unsigned commands_served = 0;
+
+  function automatic bit geom_ok(input geom_t g);
+    return g.mb != '0 && int'(g.mb) <= MaxRows && int'(g.nb) > int'(g.mb) &&
+        int'(g.nb) <= MaxCols && int'(g.z) % ZStep == 0 && int'(g.z) >= MinZ &&
+        int'(g.z) <= MAX_Z;
+  endfunction
+
+  function automatic logic [31:0] geom_word(input geom_t g);
+    return {7'b0, g.z, g.nb, 4'b0, g.mb};
+  endfunction
+
+  `include "tb_profile_enc.svh"
+
+  function automatic void model_reset();
     for (int unsigned p = 0; p < NumProfiles; p++) begin
       prof_entries[p].delete();
       prof_valid[p] = 1'b0;
-      prof_geom[p]  = '0;
-      prof_gen[p]   = '0;
+      prof_geom[p] = '0;
+      prof_gen[p] = '0;
+      prof_enc[p] = 1'b0;
+      prof_parity[p] = '0;
+      prof_use[p] = 0;
     end
-    for (int unsigned i = 0; i < LlrEntries; i++) begin
-      llr_model[i] = '0;
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      held[c].delete();
     end
-    llr_index = 0;
-    inval_expected.delete();
-  endtask
+    win_geom = '0;
+    load_open = 1'b0;
+    load_num = 0;
+    load_failed = 1'b0;
+    load_entries.delete();
+    cmd_pending = 1'b0;
+    read_due.delete();
+    prog_due = 1'b0;
+  endfunction
 
-  // Run one register window access, driven and sampled on the falling edge
+  // Expected answer of one program acquire
+  function automatic enc_acquire_rsp_t prog_answer(input int unsigned p);
+    return '{
+        ok: prof_valid[p] && prof_enc[p],
+        encodable: prof_enc[p],
+        gen: prof_gen[p],
+        geom: prof_geom[p],
+        parity: prof_parity[p]
+    };
+  endfunction
+
+  // Run a PROF_CMD write at the edge where the unit serves it
+  function automatic void run_command(input reg_req_t req);
+    cmd_e cmd;
+    int unsigned p;
+    err_t refusal;
+    cmd = cmd_e'(req.wdata[9:8]);
+    p = req.wdata[ProfileW-1:0];
+    refusal = '{code: ErrProfileState, info: req.wdata[ErrInfoW-1:0]};
+    commands_served++;
+    tb_check(!acq_ready[ReadClient] && !acq_ready[ProgClient],
+             "both acquire ports held off while a profile command is served");
+    unique case (cmd)
+      CmdOpen: begin
+        if (prof_use[p] != 0) begin
+          refusal = '{code: ErrProfileBusy, info: ErrInfoW'(p)};
+        end else if (load_open) begin
+          refusal.code = ErrProfileState;
+        end else if (!geom_ok(win_geom)) begin
+          refusal = '{code: ErrProfileGeometry, info: ErrInfoW'(geom_word(win_geom))};
+        end else begin
+          refusal.code = ErrNone;
+          prof_valid[p] = 1'b0;
+          prof_enc[p] = 1'b0;
+          prof_parity[p] = '0;
+          prof_gen[p] = prof_gen[p] + 1'b1;
+          prof_geom[p] = win_geom;
+          prof_entries[p].delete();
+          load_open = 1'b1;
+          load_num = p;
+          load_failed = 1'b0;
+          load_entries.delete();
+          inval_expected.push_back(p);
+        end
+      end
+      CmdCommit: begin
+        if (!load_open || load_failed) begin
+          refusal.code = ErrProfileState;
+        end else if (load_entries.size() == 0) begin
+          refusal = '{code: ErrProfileEmptyRow, info: '0};
+        end else if (load_entries[$].row != prof_geom[load_num].mb - 1) begin
+          refusal = '{code: ErrProfileEmptyRow, info: ErrInfoW'(load_entries[$].row)};
+        end else begin
+          refusal.code = ErrNone;
+          prof_valid[load_num] = 1'b1;
+          prof_entries[load_num] = load_entries;
+          prof_enc[load_num] = spec_encodable(
+              prof_geom[load_num], load_entries, prof_parity[load_num]
+          );
+          if (!prof_enc[load_num]) begin
+            prof_parity[load_num] = '0;
+          end
+          load_open = 1'b0;
+        end
+      end
+      CmdAbort: begin
+        if (load_open) begin
+          refusal.code = ErrNone;
+          load_open = 1'b0;
+          load_failed = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+    if (refusal.code != ErrNone) begin
+      err_expected.push_back(refusal);
+    end
+    win_expect.push_back('{error: refusal.code != ErrNone, check_rdata: 1'b0, rdata: '0});
+  endfunction
+
+  // Run a PROF_ENTRY write with the checks of the load window
+  function automatic void run_entry(input reg_req_t req);
+    entry_t e;
+    geom_t g;
+    err_t refusal;
+    bit have;
+    int unsigned last;
+    e = '{row: req.wdata[3:0], col: req.wdata[15:8], shift: req.wdata[23:16]};
+    g = prof_geom[load_num];
+    have = load_entries.size() != 0;
+    last = have ? load_entries[$].row : 0;
+    refusal = '{code: ErrNone, info: req.wdata[ErrInfoW-1:0]};
+    if (!load_open) begin
+      refusal.code = ErrProfileState;
+    end else if (e.row >= g.mb || e.col >= g.nb || e.shift >= g.z) begin
+      refusal.code = ErrProfileEntry;
+    end else if (have && e.row < last) begin
+      refusal.code = ErrProfileOrder;
+    end else if (have ? e.row > last + 1 : e.row != 0) begin
+      refusal.code = ErrProfileEmptyRow;
+    end else begin
+      foreach (load_entries[i]) begin
+        if (load_entries[i].row == e.row && load_entries[i].col == e.col) begin
+          refusal.code = ErrProfileDuplicate;
+        end
+      end
+    end
+    if (refusal.code == ErrNone) begin
+      load_entries.push_back(e);
+    end else begin
+      err_expected.push_back(refusal);
+      if (load_open) begin
+        load_failed = 1'b1;
+      end
+    end
+    win_expect.push_back('{error: refusal.code != ErrNone, check_rdata: 1'b0, rdata: '0});
+  endfunction
+
+  // Expect the answer of an access taken at this edge, other than a command
+  function automatic void take_access(input reg_req_t req);
+    win_expect_t want;
+    logic [NumProfiles-1:0] in_use;
+    logic [NumProfiles-1:0] valid_bits;
+    logic [NumProfiles-1:0] enc_bits;
+    want = '{error: 1'b0, check_rdata: !req.write, rdata: '0};
+    for (int unsigned p = 0; p < NumProfiles; p++) begin
+      in_use[p] = prof_use[p] != 0;
+      valid_bits[p] = prof_valid[p];
+      enc_bits[p] = prof_enc[p];
+    end
+    unique case (req.addr)
+      AddrProfGeom: begin
+        if (req.write) begin
+          win_geom = '{mb: req.wdata[3:0], nb: req.wdata[15:8], z: req.wdata[24:16]};
+        end else begin
+          want.rdata = geom_word(win_geom);
+        end
+      end
+      AddrProfCmd, AddrProfEntry: ;
+      AddrProfStatus: begin
+        want.error = req.write;
+        want.rdata = {5'b0, 11'(load_entries.size()), 10'b0, load_failed, load_open, 4'(load_num)};
+      end
+      AddrProfValid: begin
+        want.error = req.write;
+        want.rdata = {in_use, valid_bits};
+      end
+      AddrProfEncodable: begin
+        want.error = req.write;
+        want.rdata = {16'b0, enc_bits};
+      end
+      default: begin
+        want.error = 1'b1;
+        want.check_rdata = 1'b0;
+      end
+    endcase
+    win_expect.push_back(want);
+  endfunction
+
+  function automatic bit is_llr(input logic [ApbAddrW-1:0] addr);
+    return addr == AddrLlrAddr || addr == AddrLlrData;
+  endfunction
+
+  // Follow the unit at every clock edge. Acquire answers and register reads
+  // take the state before the edge, a command served at this edge follows,
+  // and the use counts change last.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      bit [NumClients-1:0] acq_fire;
+      bit [NumClients-1:0] rel_fire;
+      bit [NumClients-1:0] acq_ok;
+      acq_ok = '0;
+
+      // Check the answers due at this edge
+      if (prog_due) begin
+        tb_check(prog_rsp_valid && prog_rsp.ok == prog_want.ok &&
+                     prog_rsp.encodable == prog_want.encodable && prog_rsp.gen == prog_want.gen &&
+                     prog_rsp.geom == prog_want.geom &&
+                     (!prog_want.encodable || prog_rsp.parity == prog_want.parity),
+                 $sformatf("program acquire answer %s, want %s", prog_text(prog_rsp),
+                           prog_text(prog_want)));
+        prog_answers.push_back(prog_rsp);
+      end else if (prog_rsp_valid) begin
+        tb_fail("program acquire answer without a handshake");
+      end
+      prog_due = 1'b0;
+      if (read_rsp_valid) begin
+        if (read_due.size() == 0) begin
+          tb_fail("read acquire answer without a handshake");
+        end else begin
+          read_answer_t want;
+          want = read_due.pop_front();
+          if (read_latency < 0) begin
+            read_latency = int'(cycle - want.edge_cycle);
+          end
+          tb_check(read_rsp == want.rsp && int'(cycle - want.edge_cycle) == read_latency,
+                   $sformatf("read acquire answer ok %0b gen %0d after %0d cycles, want ok %0b gen %0d",
+                             read_rsp.ok, read_rsp.gen, cycle - want.edge_cycle, want.rsp.ok,
+                             want.rsp.gen));
+          read_answers.push_back(read_rsp);
+        end
+      end
+
+      // Take this edge's acquires against the state before it
+      acq_fire = acq_valid & acq_ready;
+      rel_fire = rel_valid & rel_ready;
+      if (acq_fire[ReadClient]) begin
+        int unsigned p;
+        p = acq_profile[ReadClient];
+        acq_ok[ReadClient] = prof_valid[p];
+        read_due.push_back('{
+            edge_cycle: cycle,
+            rsp: '{ok: prof_valid[p], gen: prof_gen[p], geom: prof_geom[p]}
+        });
+      end
+      if (acq_fire[ProgClient]) begin
+        prog_want = prog_answer(acq_profile[ProgClient]);
+        acq_ok[ProgClient] = prog_want.ok;
+        prog_due = 1'b1;
+      end
+
+      // Serve the command taken at the previous edge, then take this edge's access
+      if (cmd_pending) begin
+        cmd_pending = 1'b0;
+        if (cmd_req.addr == AddrProfCmd) begin
+          run_command(cmd_req);
+        end else begin
+          run_entry(cmd_req);
+        end
+      end
+      if (reg_req_valid && !is_llr(reg_req.addr)) begin
+        if (reg_req.write && (reg_req.addr == AddrProfCmd || reg_req.addr == AddrProfEntry)) begin
+          cmd_pending = 1'b1;
+          cmd_req = reg_req;
+        end else begin
+          take_access(reg_req);
+        end
+      end
+
+      // Change the use counts
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        if (acq_fire[c] && acq_ok[c]) begin
+          prof_use[acq_profile[c]]++;
+          held[c].push_back(acq_profile[c]);
+        end
+      end
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        if (rel_fire[c]) begin
+          if (prof_use[rel_profile[c]] == 0) begin
+            tb_fail($sformatf("release of profile %0d, which has no use", rel_profile[c]));
+          end else begin
+            prof_use[rel_profile[c]]--;
+          end
+        end
+      end
+      if (&acq_fire) begin
+        both_acquired++;
+        if (acq_profile[0] == acq_profile[1] && &acq_ok) both_acquired_same++;
+      end
+      if (&rel_fire) begin
+        both_released++;
+        if (rel_profile[0] == rel_profile[1]) both_released_same++;
+      end
+    end
+  end
+
+  // Run one register window access, driven and sampled on the falling edge,
+  // and compare the answer with the model's
   task automatic reg_access(input bit write, input logic [ApbAddrW-1:0] addr,
                             input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
     @(negedge clk);
@@ -155,13 +516,29 @@ module tb_profile;
     rdata = reg_rsp.rdata;
     error = reg_rsp.error;
 
-    // Follow the LLR table
-    if (!error && write && addr == AddrLlrAddr) begin
-      llr_index = wdata[11:0];
-    end
-    if (!error && write && addr == AddrLlrData) begin
-      llr_model[llr_index] = wdata[LlrDataW-1:0];
-      llr_index = (llr_index + 1) % LlrEntries;
+    // Follow the LLR table, else check the window against the model
+    if (is_llr(addr)) begin
+      if (!error && write && addr == AddrLlrAddr) begin
+        llr_index = wdata[11:0];
+      end
+      if (!error && write && addr == AddrLlrData) begin
+        llr_model[llr_index] = wdata[LlrDataW-1:0];
+        llr_index = (llr_index + 1) % LlrEntries;
+      end
+    end else if (win_expect.size() == 0) begin
+      tb_fail($sformatf("answer to 0x%03h without an expectation", addr));
+    end else begin
+      win_expect_t want;
+      want = win_expect.pop_front();
+      tb_check(error == want.error && (!want.check_rdata || rdata == want.rdata), $sformatf(
+               "%s 0x%03h: error %0b data 0x%08h, want error %0b data 0x%08h",
+               write ? "write" : "read",
+               addr,
+               error,
+               rdata,
+               want.error,
+               want.rdata
+               ));
     end
   endtask
 
@@ -173,25 +550,34 @@ module tb_profile;
     tb_check(!error, $sformatf("%s: write 0x%08h to 0x%03h accepted", what, wdata, addr));
   endtask
 
+  task automatic reg_read(input logic [ApbAddrW-1:0] addr, output logic [31:0] rdata);
+    bit error;
+    reg_access(1'b0, addr, '0, rdata, error);
+  endtask
+
+  // Write a profile command whose refusal the test intends or not
+  task automatic prof_cmd(input cmd_e cmd, input int unsigned p, input bit refused,
+                          input string what);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, AddrProfCmd, {22'b0, cmd, 4'b0, 4'(p)}, rdata, error);
+    tb_check(error == refused, $sformatf("%s: %s", what, refused ? "refused" : "accepted"));
+  endtask
+
+  task automatic write_entry(input entry_t e, input string what);
+    reg_write(AddrProfEntry, {8'b0, 8'(e.shift), 8'(e.col), 4'b0, 4'(e.row)}, what);
+  endtask
+
   // Open, fill and commit one profile, or leave it open when commit is clear
   task automatic load_profile(input int unsigned p, input geom_t geom, input entry_t entries[$],
                               input bit commit);
-    reg_write(AddrProfGeom, {7'b0, geom.z, geom.nb, 4'b0, geom.mb}, "PROF_GEOM");
-    inval_expected.push_back(p);
-    reg_write(AddrProfCmd, {22'b0, CmdOpen, 4'b0, 4'(p)}, "OPEN");
-    prof_valid[p] = 1'b0;
-    prof_geom[p]  = geom;
-    prof_gen[p]   = prof_gen[p] + 1'b1;
-    prof_entries[p].delete();
+    reg_write(AddrProfGeom, geom_word(geom), "PROF_GEOM");
+    prof_cmd(CmdOpen, p, 1'b0, "OPEN");
     foreach (entries[i]) begin
-      logic [31:0] word;
-      word = {8'b0, 8'(entries[i].shift), 8'(entries[i].col), 4'b0, 4'(entries[i].row)};
-      reg_write(AddrProfEntry, word, "PROF_ENTRY");
+      write_entry(entries[i], "PROF_ENTRY");
     end
     if (commit) begin
-      reg_write(AddrProfCmd, {22'b0, CmdCommit, 8'b0}, "COMMIT");
-      prof_entries[p] = entries;
-      prof_valid[p]   = 1'b1;
+      prof_cmd(CmdCommit, p, 1'b0, "COMMIT");
     end
   endtask
 
@@ -327,6 +713,7 @@ module tb_profile;
   // Expected column map of a valid profile as it stands
   task automatic expected_map(input int unsigned p, output colmap_beat_t beats[$]);
     beats.delete();
+    tb_check(prof_valid[p], $sformatf("map fetch of profile %0d, which is valid", p));
     for (int unsigned c = 0; c < prof_geom[p].nb; c++) begin
       colmap_beat_t beat;
       int unsigned  degree;
@@ -368,74 +755,117 @@ module tb_profile;
     return text;
   endfunction
 
-  // Column map port driver and checker
-  int unsigned map_queue[$];
-  colmap_beat_t map_expect[$];
+  // Column map port drivers and checkers, one per port. A fetch starts only
+  // when no other is running, and a waiting request sees at most one grant
+  // of each other port before its own.
+  int unsigned map_queue[NUM_MAP_PORTS][$];
+  colmap_beat_t map_expect[NUM_MAP_PORTS][$];
   int unsigned map_ready_pct = 100;
   int unsigned map_hold = 0;
-  int unsigned map_hold_left = 0;
-  bit map_hs_last = 1'b0;
-  bit map_held_last = 1'b0;
-  colmap_beat_t map_held_beat;
+  int unsigned map_hold_left[NUM_MAP_PORTS];
+  bit map_hs_last[NUM_MAP_PORTS];
+  bit map_held_last[NUM_MAP_PORTS];
+  colmap_beat_t map_held_beat[NUM_MAP_PORTS];
+  int unsigned map_grants_seen[NUM_MAP_PORTS];
+  int unsigned map_port_fetches[NUM_MAP_PORTS];
+  int unsigned map_wait_max = 0;
   int unsigned map_fetches_done = 0;
   int unsigned map_beats_done = 0;
   int unsigned map_waits = 0;
 
+  function automatic int unsigned map_outstanding();
+    int unsigned n;
+    n = 0;
+    for (int unsigned q = 0; q < NUM_MAP_PORTS; q++) begin
+      n += map_expect[q].size();
+    end
+    return n;
+  endfunction
+
   always @(negedge clk) begin
+    logic [NUM_MAP_PORTS-1:0] waiting;
     if (!rst_n) begin
-      map_req_valid = 1'b0;
-      map_ready = 1'b0;
-      map_hs_last = 1'b0;
-      map_held_last = 1'b0;
-      map_hold_left = 0;
+      map_req_valid = '0;
+      map_ready = '0;
+      for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+        map_hs_last[p] = 1'b0;
+        map_held_last[p] = 1'b0;
+        map_hold_left[p] = 0;
+        map_grants_seen[p] = 0;
+      end
     end else begin
-      // Check that a beat held by the port stays put
-      if (map_held_last) begin
-        tb_check(map_valid && map_beat == map_held_beat, $sformatf(
-                 "held map beat kept: %0b %s", map_valid, map_text(map_beat)));
-      end
+      waiting = map_req_valid;
+      for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+        // Check that a beat held by the port stays put
+        if (map_held_last[p]) begin
+          tb_check(map_valid[p] && map_beat[p] == map_held_beat[p], $sformatf(
+                   "port %0d held map beat kept: %0b %s", p, map_valid[p], map_text(map_beat[p])));
+        end
 
-      // Present the next request once the previous one is taken
-      if (map_hs_last) begin
-        map_req_valid = 1'b0;
-        map_hs_last   = 1'b0;
-      end
-      if (!map_req_valid && map_queue.size() != 0) begin
-        map_req_valid   = 1'b1;
-        map_req_profile = 4'(map_queue.pop_front());
-      end
-      if (map_req_valid && map_req_ready) begin
-        colmap_beat_t beats[$];
-        expected_map(map_req_profile, beats);
-        map_expect = {map_expect, beats};
-        map_hold_left = map_hold;
-        map_hs_last = 1'b1;
-      end
+        // Present the next request once the previous one is taken
+        if (map_hs_last[p]) begin
+          map_req_valid[p] = 1'b0;
+          map_hs_last[p]   = 1'b0;
+        end
+        if (!map_req_valid[p] && map_queue[p].size() != 0) begin
+          map_req_valid[p]   = 1'b1;
+          map_req_profile[p] = 4'(map_queue[p].pop_front());
+        end
+        if (map_req_valid[p] && map_req_ready[p]) begin
+          colmap_beat_t beats[$];
+          tb_check(map_outstanding() == 0, $sformatf(
+                   "port %0d fetch starts with no other fetch running", p));
+          tb_check(map_grants_seen[p] < NUM_MAP_PORTS, $sformatf(
+                   "port %0d granted after %0d grants to other ports", p, map_grants_seen[p]));
+          if (map_grants_seen[p] > map_wait_max) begin
+            map_wait_max = map_grants_seen[p];
+          end
+          map_grants_seen[p] = 0;
+          for (int unsigned q = 0; q < NUM_MAP_PORTS; q++) begin
+            if (q != p && waiting[q]) begin
+              map_grants_seen[q]++;
+            end
+          end
+          expected_map(map_req_profile[p], beats);
+          map_expect[p] = {map_expect[p], beats};
+          map_hold_left[p] = map_hold;
+          map_hs_last[p] = 1'b1;
+          map_port_fetches[p]++;
+        end
 
-      // Take beats with random backpressure, or none during a hold
-      if (map_hold_left != 0) begin
-        map_ready = 1'b0;
-        map_hold_left--;
-      end else begin
-        map_ready = $urandom_range(0, 99) < map_ready_pct;
-      end
-      map_held_last = map_valid && !map_ready;
-      map_held_beat = map_beat;
-      if (map_held_last) begin
-        map_waits++;
-      end
-      if (map_valid && map_ready) begin
-        if (map_expect.size() == 0) begin
-          tb_fail("map beat without a fetch");
+        // Take beats with random backpressure, or none during a hold
+        if (map_hold_left[p] != 0) begin
+          map_ready[p] = 1'b0;
+          map_hold_left[p]--;
         end else begin
-          colmap_beat_t want;
-          want = map_expect.pop_front();
-          tb_check(
-              map_beat == want, $sformatf(
-              "map beat %0d: got %s, want %s", map_beats_done, map_text(map_beat), map_text(want)));
-          map_beats_done++;
-          if (want.last) begin
-            map_fetches_done++;
+          map_ready[p] = $urandom_range(0, 99) < map_ready_pct;
+        end
+        map_held_last[p] = map_valid[p] && !map_ready[p];
+        map_held_beat[p] = map_beat[p];
+        if (map_held_last[p]) begin
+          map_waits++;
+        end
+        if (map_valid[p] && map_ready[p]) begin
+          if (map_expect[p].size() == 0) begin
+            tb_fail($sformatf("map beat on port %0d without a fetch", p));
+          end else begin
+            colmap_beat_t want;
+            want = map_expect[p].pop_front();
+            tb_check(map_beat[p] == want, $sformatf(
+                     "port %0d map beat %0d: got %s, want %s",
+                     p,
+                     map_beats_done,
+                     map_text(
+                         map_beat[p]
+                     ),
+                     map_text(
+                         want
+                     )
+                     ));
+            map_beats_done++;
+            if (want.last) begin
+              map_fetches_done++;
+            end
           end
         end
       end
@@ -504,6 +934,76 @@ module tb_profile;
     end
   end
 
+  // Acquire and release drivers of both clients. A release names a use that
+  // the client holds, and a request waits for its start cycle.
+  profile_t acq_queue[NumClients][$];
+  profile_t rel_queue[NumClients][$];
+  longint unsigned acq_start[NumClients];
+  int unsigned acq_gap = 0;
+  int unsigned acq_pct[NumClients];
+  int unsigned rel_pct[NumClients];
+  int unsigned traffic_profiles[$];
+  bit acq_hs_last[NumClients];
+  bit rel_hs_last[NumClients];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      acq_valid = '0;
+      rel_valid = '0;
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        acq_hs_last[c] = 1'b0;
+        rel_hs_last[c] = 1'b0;
+        acq_queue[c].delete();
+        rel_queue[c].delete();
+      end
+    end else begin
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        if (acq_hs_last[c]) begin
+          acq_valid[c]   = 1'b0;
+          acq_hs_last[c] = 1'b0;
+        end
+        if (acq_pct[c] != 0 && acq_queue[c].size() == 0 && traffic_profiles.size() != 0 &&
+            chance(acq_pct[c])) begin
+          acq_queue[c].push_back(4'(traffic_profiles[$urandom_range(0, traffic_profiles.size()-1)]));
+        end
+        if (!acq_valid[c] && acq_queue[c].size() != 0 && cycle >= acq_start[c] &&
+            $urandom_range(0, acq_gap) == 0) begin
+          acq_valid[c]   = 1'b1;
+          acq_profile[c] = acq_queue[c].pop_front();
+        end
+        if (acq_valid[c] && acq_ready[c]) begin
+          acq_hs_last[c] = 1'b1;
+        end
+
+        if (rel_hs_last[c]) begin
+          rel_valid[c]   = 1'b0;
+          rel_hs_last[c] = 1'b0;
+        end
+        if (rel_pct[c] != 0 && rel_queue[c].size() == 0 && held[c].size() != 0 &&
+            chance(rel_pct[c])) begin
+          int unsigned index;
+          index = $urandom_range(0, held[c].size() - 1);
+          rel_queue[c].push_back(held[c][index]);
+          held[c].delete(index);
+        end
+        if (!rel_valid[c] && rel_queue[c].size() != 0 && $urandom_range(0, acq_gap) == 0) begin
+          rel_valid[c]   = 1'b1;
+          rel_profile[c] = rel_queue[c].pop_front();
+        end
+        if (rel_valid[c] && rel_ready[c]) begin
+          rel_hs_last[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Release every use that a client holds
+  task automatic release_all(input int unsigned c);
+    while (held[c].size() != 0) begin
+      rel_queue[c].push_back(held[c].pop_front());
+    end
+  endtask
+
   // Invalidate pulses, one per accepted OPEN
   always @(negedge clk) begin
     if (rst_n && inval_valid) begin
@@ -515,37 +1015,67 @@ module tb_profile;
     end
   end
 
-  // Nothing reports an error in these tests
+  // Error log entries, each one the model expects
   always @(negedge clk) begin
     if (rst_n && err_valid) begin
-      tb_fail($sformatf("unexpected error log entry %p", err));
+      if (err_expected.size() == 0) begin
+        tb_fail($sformatf("unexpected error log entry %p", err));
+      end else begin
+        err_t want;
+        want = err_expected.pop_front();
+        tb_check(err == want, $sformatf(
+                 "error log entry %s info 0x%06h, want %s info 0x%06h",
+                 err.code.name(),
+                 err.info,
+                 want.code.name(),
+                 want.info
+                 ));
+      end
     end
   end
 
-  // Wait until every queued fetch and set read is answered
+  // Wait until every queued fetch, set read, acquire and release is answered
   task automatic drain(input string what);
     longint unsigned limit;
+    bit busy;
     limit = cycle + 200000;
-    while ((list_queue.size() != 0 || list_expect.size() != 0 || list_req_valid ||
-            map_queue.size() != 0 || map_expect.size() != 0 || map_req_valid ||
-            llr_pending.size() != 0 || llr_keys.size() != 0 || llr_req_valid) && cycle < limit) begin
+    do begin
       @(negedge clk);
-    end
+      busy = list_queue.size() != 0 || list_expect.size() != 0 || list_req_valid ||
+          map_outstanding() != 0 || map_req_valid != '0 || llr_pending.size() != 0 ||
+          llr_keys.size() != 0 || llr_req_valid || acq_valid != '0 || rel_valid != '0 ||
+          read_due.size() != 0 || prog_due;
+      for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+        busy |= map_queue[p].size() != 0;
+      end
+      for (int unsigned c = 0; c < NumClients; c++) begin
+        busy |= acq_queue[c].size() != 0 || rel_queue[c].size() != 0;
+      end
+    end while (busy && cycle < limit);
     tb_check(cycle < limit, $sformatf("%s: traffic drained", what));
   endtask
 
   task automatic apply_reset();
     u_reset.enter();
-    reset_model();
+    for (int unsigned i = 0; i < LlrEntries; i++) begin
+      llr_model[i] = '0;
+    end
+    llr_index = 0;
+    inval_expected.delete();
+    err_expected.delete();
+    win_expect.delete();
     list_queue.delete();
     list_expect.delete();
-    map_queue.delete();
-    map_expect.delete();
+    for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+      map_queue[p].delete();
+      map_expect[p].delete();
+    end
     repeat (3) begin
       @(negedge clk);
       tb_check(
-          !list_valid && !list_req_ready && !map_valid && !map_req_ready && !llr_req_ready &&
-                !llr_rsp_valid && !reg_rsp_valid && !inval_valid,
+          !list_valid && !list_req_ready && map_valid == '0 && map_req_ready == '0 &&
+                !llr_req_ready && !llr_rsp_valid && !reg_rsp_valid && !inval_valid &&
+                acq_ready == '0 && rel_ready == '0 && !read_rsp_valid && !prog_rsp_valid,
           "outputs idle in reset");
     end
     u_reset.release_now();
@@ -626,9 +1156,7 @@ module tb_profile;
       drain("fetches during the load");
       list_queue.push_back(target);
       drain("fetch of an open profile");
-      reg_write(AddrProfCmd, {22'b0, CmdCommit, 8'b0}, "COMMIT");
-      prof_entries[target] = entries;
-      prof_valid[target]   = 1'b1;
+      prof_cmd(CmdCommit, target, 1'b0, "COMMIT");
       list_queue.push_back(target);
       drain("fetch after the commit");
     end
@@ -639,7 +1167,7 @@ module tb_profile;
     load_profile(1, geom, entries, 1'b1);
     random_code(1'b0, geom, entries);
     load_profile(2, geom, entries, 1'b0);
-    reg_write(AddrProfCmd, {22'b0, CmdAbort, 8'b0}, "ABORT");
+    prof_cmd(CmdAbort, 2, 1'b0, "ABORT");
     list_queue.push_back(1);
     list_queue.push_back(2);
     drain("fetch after reload and abort");
@@ -661,7 +1189,7 @@ module tb_profile;
     foreach (loaded[i]) begin
       for (int unsigned hold = 1; hold <= 12; hold += 11) begin
         map_hold = hold;
-        map_queue.push_back(loaded[i]);
+        map_queue[i%NUM_MAP_PORTS].push_back(loaded[i]);
         drain("held map fetch");
       end
     end
@@ -675,7 +1203,8 @@ module tb_profile;
       map_ready_pct  = pct;
       list_ready_pct = 100 - pct;
       for (int unsigned k = 0; k < 10; k++) begin
-        map_queue.push_back(loaded[$urandom_range(0, loaded.size()-1)]);
+        map_queue[$urandom_range(0, NUM_MAP_PORTS-1)].push_back(
+            loaded[$urandom_range(0, loaded.size()-1)]);
         list_queue.push_back(loaded[$urandom_range(0, loaded.size()-1)]);
       end
       drain("map fetches under backpressure");
@@ -685,20 +1214,59 @@ module tb_profile;
     $display("[%0d] map: fetches during a load and after a reload", cycle);
     map_ready_pct = 50;
     for (int unsigned k = 0; k < 20; k++) begin
-      map_queue.push_back(k % 5 == 0 ? NumProfiles - 1 : k % 5);
+      map_queue[k%NUM_MAP_PORTS].push_back(k % 5 == 0 ? NumProfiles - 1 : k % 5);
     end
     random_code(1'b0, geom, entries);
     load_profile(0, geom, entries, 1'b1);
     drain("map fetches during a load");
-    map_queue.push_back(0);
-    map_queue.push_back(NumProfiles - 1);
-    map_queue.push_back(0);
+    map_queue[0].push_back(0);
+    map_queue[NUM_MAP_PORTS-1].push_back(NumProfiles - 1);
+    map_queue[NUM_MAP_PORTS-1].push_back(0);
     drain("map fetch after the reload");
     map_ready_pct  = 100;
     list_req_gap   = 4;
     list_ready_pct = 100;
     $display("[%0d] map: %0d map fetches, %0d map beats, %0d held beats", cycle, map_fetches_done,
              map_beats_done, map_waits);
+  endtask
+
+  // Keep every map port requesting, so that each waits its round-robin turn
+  task automatic test_map_ports();
+    int unsigned loaded[$];
+    int unsigned rounds;
+
+    $display("[%0d] map_ports: loading profiles for %0d ports", cycle, NUM_MAP_PORTS);
+    load_random_set(3, loaded);
+    rounds = 12;
+    for (int unsigned pct = 40; pct <= 100; pct += 60) begin
+      $display("[%0d] map_ports: every port requesting, beats taken at %0d%%", cycle, pct);
+      map_ready_pct = pct;
+      for (int unsigned k = 0; k < rounds; k++) begin
+        for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+          map_queue[p].push_back(loaded[(k+p)%loaded.size()]);
+        end
+      end
+      drain("map fetches of every port");
+    end
+    for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+      tb_check(map_port_fetches[p] == 2 * rounds, $sformatf(
+               "port %0d served %0d fetches, want %0d", p, map_port_fetches[p], 2 * rounds));
+    end
+    tb_check(map_wait_max == NUM_MAP_PORTS - 1, $sformatf(
+             "longest wait %0d grants to other ports, want %0d", map_wait_max, NUM_MAP_PORTS - 1));
+
+    // Then requests of random ports at random times
+    $display("[%0d] map_ports: random ports under backpressure", cycle);
+    map_ready_pct = 60;
+    for (int unsigned k = 0; k < 40; k++) begin
+      map_queue[$urandom_range(0, NUM_MAP_PORTS-1)].push_back(
+          loaded[$urandom_range(0, loaded.size()-1)]);
+      repeat ($urandom_range(0, 30)) @(negedge clk);
+    end
+    drain("map fetches of random ports");
+    map_ready_pct = 100;
+    $display("[%0d] map_ports: %0d map fetches, %0d map beats", cycle, map_fetches_done,
+             map_beats_done);
   endtask
 
   // Write and read the LLR table through the window while set reads run
@@ -783,26 +1351,46 @@ module tb_profile;
       void'($urandom(seed));
     end
     show_passes = $test$plusargs("trace");
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      acq_start[c] = 0;
+      acq_pct[c] = 0;
+      rel_pct[c] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_MAP_PORTS; p++) begin
+      map_port_fetches[p] = 0;
+    end
+    for (int unsigned i = 0; i < LlrEntries; i++) begin
+      llr_model[i] = '0;
+    end
+    llr_index = 0;
     u_reset.power_on();
-    reset_model();
-    $display("[%0d] %s: start", cycle, test_name);
+    $display("[%0d] %s: start with %0d map ports", cycle, test_name, NUM_MAP_PORTS);
 
     // Present traffic from the first cycle after reset
     repeat (4) @(negedge clk);
     u_reset.release_now();
 
     case (test_name)
-      "list":  test_list();
-      "map":   test_map();
+      "list": test_list();
+      "map": test_map();
+      "map_ports": test_map_ports();
       "share": test_share();
-      "llr":   test_llr();
+      "llr": test_llr();
       "reset": test_reset();
+      "enc_rules": test_enc_rules();
+      "enc_shapes": test_enc_shapes();
+      "enc_life": test_enc_life();
+      "enc_acquire": test_enc_acquire();
+      "enc_race": test_enc_race();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain("end of test");
+    repeat (4) @(negedge clk);
     tb_check(inval_expected.size() == 0, "every OPEN pulsed the invalidate");
-    $display("[%0d] %s: %0d fetches, %0d beats, %0d set reads", cycle, test_name, fetches_done,
-             beats_done, sets_done);
+    tb_check(err_expected.size() == 0, "every expected error log entry was reported");
+    tb_check(win_expect.size() == 0, "every window access was answered");
+    $display("[%0d] %s: %0d fetches, %0d beats, %0d set reads, %0d program answers", cycle,
+             test_name, fetches_done, beats_done, sets_done, prog_answers.size());
     tb_finish(test_name);
   end
 
