@@ -259,12 +259,12 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
-   * - ``dv/profile``
-     - ``list``, ``share``, ``llr``, ``reset``, ``map``
-     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged
+   * - ``dv/profile`` (four map ports at 256 lanes, two at 128)
+     - ``list``, ``share``, ``llr``, ``reset``, ``map``, ``map_ports``, ``enc_rules``, ``enc_shapes``, ``enc_life``, ``enc_acquire``, ``enc_race``
+     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged. ``map_ports`` keeps every map port requesting and fails when a fetch starts while another runs or a port waits for more than one grant of each other port. A model of the load window and of both acquire clients follows the unit edge by edge: every window answer, error log entry, acquire answer and use count is checked against it, and its encodable bit comes from the whole entry list at COMMIT. ``enc_rules`` breaks each rule of the parity structure on its own (``mb`` of 1 and 2, the third circulant of column ``kb`` missing or doubled, row 0 or the last row missing, shifts a that differ, the odd shift in row 0 or the last row, a second circulant in row 0 or the last row of column ``kb``, which the load refuses, a dual-diagonal circulant shifted, moved or missing, an extra circulant in the first, a random and the last dual-diagonal column). ``enc_shapes`` commits encodable profiles with ``mb`` = 3, r = 1 and r = ``mb`` - 2, Z = 32 and Z = 256 (refused at 128 lanes), ``kb`` = 140 of payload degree 4, a dense payload and random shapes, and fetches their maps and lists. ``enc_life`` follows the bit across OPEN, COMMIT, ABORT, refused OPEN and COMMIT, a failed load and reset in mid-load, with acquires in the first cycle after reset. ``enc_acquire`` runs random acquires and releases of both clients with reloads and reads of ``PROF_VALID`` and ``PROF_ENCODABLE``, requires cycles with both acquires and with both releases on one profile, holds 264 read and 64 program uses of one profile, and checks every count back at zero. ``enc_race`` presents acquires from three cycles before to three after an OPEN and from two before to two after a COMMIT, and checks both acquire ports held off while a command is served
    * - ``dv/regs``
      - Header check and register testbench on both builds
-     - The C header against the RTL's addresses, every register's reset value, read-back and refusals, the statistics counters
+     - The C header against the RTL's addresses and enum values, and the program path's registers, fields and codes against the specification's figures. Every register's reset value, read-back and refusals, writes to ``PROF_STATUS``, ``PROF_VALID`` and ``PROF_ENCODABLE`` refused, ``PROF_ENCODABLE`` of an encodable and a non-encodable load through the register file, unmapped addresses around the new registers (0x058, 0x05C, 0x36C, 0x372, 0x37C, 0x380). The statistics counters, ``STAT_PROG_CPL`` included, per event, at random, to saturation and across ``STAT_CLEAR``. The error log takes all eight sources in one cycle in order, the encoder sixth and the register file's own entry last, and keeps only the first three when it has room for three
    * - ``dv/recovery``
      - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset`` at the sizes of both builds
      - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first
@@ -652,7 +652,7 @@ alone, so they are not listed.
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
-   * - ``ks_regs.sv`` line 445
+   * - ``ks_regs.sv`` line 447
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
@@ -740,6 +740,12 @@ never committed, and its proof failed on the property named.
      - prove, ``abc pdr``
      - 4 s
      - yes: bypass taken while a RAM read is in flight (``head_latency_a``)
+   * - ``rr_arb2``
+     - ``ks_rr_arb``, 2 requesters, as in the client build's column map fetch
+     - As ``rr_arb3`` with a bound of 1 grant
+     - prove, ``abc pdr``
+     - below 1 s, run alone
+     - yes: grant always from the bottom (``wait_bound_a``)
    * - ``rr_arb3``
      - ``ks_rr_arb``, 3 requesters
      - A held request is granted after at most N - 1 = 2 grants to others, so within 2 cycles of waiting when every grant is taken
