@@ -484,12 +484,20 @@ task automatic test_enc_life();
   random_encodable(4, geom, entries);
   reg_write(AddrProfGeom, geom_word(geom), "PROF_GEOM");
   prof_cmd(CmdOpen, 5, 1'b0, "OPEN");
+  reg_access(1'b1, AddrProfEntry, {8'b0, 8'd0, 8'd0, 4'b0, 4'd1}, rdata, error);
+  tb_check(error, "first entry of row 1 refused");
   foreach (entries[i]) begin
     write_entry(entries[i], "PROF_ENTRY");
     if (i == 2) begin
       reg_access(1'b1, AddrProfEntry, {8'b0, 8'd0, 8'(geom.nb), 4'b0, 4'(entries[i].row)}, rdata,
                  error);
       tb_check(error, "entry in column nb refused");
+    end
+    if (entries[i].row == 2 && entries[i+1].row == 3) begin
+      reg_access(1'b1, AddrProfEntry, {8'b0, 8'd0, 8'd0, 4'b0, 4'd1}, rdata, error);
+      tb_check(error, "entry of a lower row refused");
+      reg_access(1'b1, AddrProfEntry, {8'b0, 8'd0, 8'd0, 4'b0, 4'd4}, rdata, error);
+      tb_check(error, "entry that skips a row refused");
     end
   end
   prof_cmd(CmdCommit, 5, 1'b1, "COMMIT of a failed load");
@@ -500,6 +508,9 @@ task automatic test_enc_life();
   check_profile(5);
 
   $display("[%0d] enc_life: PROF_ENCODABLE and PROF_VALID refuse writes", cycle);
+  reg_read(AddrProfCmd, rdata);
+  reg_read(AddrProfEntry, rdata);
+  reg_read(AddrProfGeom, rdata);
   reg_access(1'b1, AddrProfEncodable, 32'hFFFF_FFFF, rdata, error);
   tb_check(error, "PROF_ENCODABLE write refused");
   reg_access(1'b1, AddrProfValid, 32'hFFFF_FFFF, rdata, error);
