@@ -237,6 +237,7 @@ module tb_profile;
   function automatic enc_acquire_rsp_t prog_answer(input int unsigned p);
     return '{
         ok: prof_valid[p] && prof_enc[p],
+        valid: prof_valid[p],
         encodable: prof_enc[p],
         gen: prof_gen[p],
         geom: prof_geom[p],
@@ -411,6 +412,7 @@ module tb_profile;
       // Check the answers due at this edge
       if (prog_due) begin
         tb_check(prog_rsp_valid && prog_rsp.ok == prog_want.ok &&
+                     prog_rsp.valid == prog_want.valid &&
                      prog_rsp.encodable == prog_want.encodable && prog_rsp.gen == prog_want.gen &&
                      prog_rsp.geom == prog_want.geom &&
                      (!prog_want.encodable || prog_rsp.parity == prog_want.parity),

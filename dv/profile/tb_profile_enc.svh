@@ -2,8 +2,9 @@
 
 function automatic string prog_text(input enc_acquire_rsp_t rsp);
   return $sformatf(
-      "ok %0b encodable %0b gen %0d (%0d,%0d,%0d) a %0d b %0d r %0d",
+      "ok %0b valid %0b encodable %0b gen %0d (%0d,%0d,%0d) a %0d b %0d r %0d",
       rsp.ok,
+      rsp.valid,
       rsp.encodable,
       rsp.gen,
       rsp.geom.mb,
@@ -207,6 +208,8 @@ task automatic load_and_check(input int unsigned p, input geom_t geom, input ent
   tb_check(prof_enc[p] == want && prof_valid[p], $sformatf(
            "%s: profile %0d committed, encodable %0b", what, p, want));
   check_profile(p);
+  tb_check(prog_answers[$].valid && prog_answers[$].ok == want, $sformatf(
+           "%s: program acquire answered valid, ok %0b", what, want));
 endtask
 
 // Break each rule of the structure once, on profiles of several sizes
@@ -431,6 +434,7 @@ task automatic test_enc_life();
   reg_read(AddrProfEncodable, rdata);
   tb_check(!prof_enc[3] && !prof_valid[3] && !rdata[3], "OPEN clears valid and encodable");
   check_profile(3);
+  tb_check(!prog_answers[$].valid && !prog_answers[$].ok, "program acquire of an open profile");
   prof_cmd(CmdAbort, 3, 1'b0, "ABORT");
   reg_read(AddrProfEncodable, rdata);
   tb_check(!rdata[3], "ABORT leaves the bit clear");

@@ -106,6 +106,7 @@ module ks_profile_use
     if (enc_acq_fire) begin
       enc_acq_rsp_q <= '{
           ok: enc_acq_ok,
+          valid: valid_i[enc_acq_profile_i],
           encodable: encodable_i[enc_acq_profile_i],
           gen: gen_i[enc_acq_profile_i],
           geom: geom_i[enc_acq_profile_i],
@@ -161,8 +162,9 @@ module ks_profile_use
                                (enc_rel_profile_i))
   `KS_ASSERT(acq_rsp_after_fire_a, acq_rsp_valid_o == $past(acq_fire))
   `KS_ASSERT(enc_rsp_after_fire_a, enc_acq_rsp_valid_o == $past(enc_acq_fire))
-  `KS_ASSERT(enc_rsp_ok_encodable_a,
-             enc_acq_rsp_valid_o && enc_acq_rsp_o.ok |-> enc_acq_rsp_o.encodable)
+  `KS_ASSERT(
+      enc_rsp_ok_encodable_a,
+      enc_acq_rsp_valid_o |-> enc_acq_rsp_o.ok == (enc_acq_rsp_o.valid && enc_acq_rsp_o.encodable))
 
   // Check the use counts
   `KS_ASSERT(use_no_underflow_a, rel_fire |-> in_use[rel_profile_i])
