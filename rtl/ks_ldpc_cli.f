@@ -55,5 +55,12 @@ rtl/postdec/ks_postdec_head.sv
 rtl/postdec/ks_postdec_resp.sv
 rtl/postdec/ks_postdec_write.sv
 rtl/postdec/ks_postdec.sv
+rtl/enc/ks_enc_core_pkg.sv
+rtl/enc/ks_enc_map.sv
+rtl/enc/ks_enc_gear.sv
+rtl/enc/ks_enc_acc.sv
+rtl/enc/ks_enc_solve.sv
+rtl/enc/ks_enc_pack.sv
+rtl/enc/ks_enc_core.sv
 rtl/ks_ldpc.sv
 rtl/ks_ldpc_cli.sv
