@@ -9,7 +9,7 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
 tests=("each 301" "random 302" "alternate 303" "rotate 304" "reload 305" "reset 306"
-  "throughput 307")
+  "generated 308" "throughput 307")
 max_z_list=(256 128)
 rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_fifo.sv rtl/lib/ks_cshift.sv
   rtl/enc/ks_enc_core_pkg.sv rtl/enc/ks_enc_map.sv rtl/enc/ks_enc_gear.sv rtl/enc/ks_enc_acc.sv

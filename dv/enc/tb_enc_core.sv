@@ -18,6 +18,7 @@ module tb_enc_core #(
   // Cycles a codeword may take, from the specification's throughput figure
   localparam int unsigned CycleTarget = 211;
   localparam longint unsigned Watchdog = 400_000;
+  localparam int unsigned WordW = 16;
 
   // Encodable profile with its codewords and parity structure
   class tb_case;
@@ -129,6 +130,7 @@ module tb_enc_core #(
   int unsigned parity_percent = 100;
   int unsigned map_percent = 100;
   int unsigned out_beat = 0;
+  bit word_bad = 1'b0;
   int unsigned checked_words = 0;
   int unsigned ready_in_reset = 0;
 
@@ -249,20 +251,16 @@ module tb_enc_core #(
           automatic ref_word_t expect_beat = j.plane[first+out_beat];
           automatic bit expect_last = out_beat == count - 1;
           if (parity.data !== expect_beat || parity.last !== expect_last) begin
-            tb_fail($sformatf(
-                    "job %0d (%s word %0d) beat %0d: got last %0b %h, expected last %0b %h",
-                    j.id,
-                    j.code.name,
-                    j.word,
-                    first + out_beat,
-                    parity.last,
-                    parity.data,
-                    expect_last,
-                    expect_beat
-                    ));
+            $display("[%0d] job %0d (%s word %0d) beat %0d: got last %0b %h, expected last %0b %h",
+                     cycle, j.id, j.code.name, j.word, first + out_beat, parity.last, parity.data,
+                     expect_last, expect_beat);
+            word_bad = 1'b1;
           end
           out_beat++;
           if (expect_last || parity.last) begin
+            tb_check(!word_bad, $sformatf(
+                     "job %0d codeword (%s word %0d)", j.id, j.code.name, j.word));
+            word_bad = 1'b0;
             j.t_parity_done = cycle;
             checked_words++;
             done_jobs.push_back(j);
@@ -358,7 +356,8 @@ module tb_enc_core #(
         return;
       end
     end
-    tb_check(1'b1, $sformatf("%s: all codewords out, %0d checked so far", what, checked_words));
+    tb_check(1'b1, $sformatf("%s: all codewords out", what));
+    $display("[%0d] %s: all codewords out, %0d checked so far", cycle, what, checked_words);
   endtask
 
   function automatic int unsigned total_fetches();
@@ -375,6 +374,7 @@ module tb_enc_core #(
     waiting.delete();
     payload_job = 0;
     out_beat = 0;
+    word_bad = 1'b0;
   endfunction
 
   task automatic start_up();
@@ -586,6 +586,114 @@ module tb_enc_core #(
     tb_check(total_fetches() - fetched == 1, "second profile is fetched once");
   endtask
 
+  // Encode a payload by the parity equations of the specification, with
+  // P_s v[k] = v[(k + s) mod Z]
+  function automatic void encode(tb_case c, ref_word_t payload[], output ref_word_t plane[]);
+    ref_profile p = c.prof;
+    ref_word_t lambda[MaxRows];
+    ref_word_t parity_col[MaxRows];
+    ref_word_t sum = '0;
+    logic [2*BeatW-1:0] wide;
+    for (int unsigned i = 0; i < MaxRows; i++) lambda[i] = '0;
+    for (int unsigned e = 0; e < p.entry_row.size(); e++) begin
+      if (p.entry_col[e] < p.kb) begin
+        lambda[p.entry_row[e]] ^= ref_rot_down(payload[p.entry_col[e]], p.entry_shift[e], p.z);
+      end
+    end
+    for (int unsigned i = 0; i < p.mb; i++) sum ^= lambda[i];
+    parity_col[0] = ref_rot_up(sum, c.shift_b, p.z);
+    parity_col[1] = lambda[0] ^ ref_rot_down(parity_col[0], c.shift_a, p.z);
+    for (int unsigned j = 1; j + 1 < p.mb; j++) begin
+      parity_col[j+1] = parity_col[j] ^ lambda[j];
+      if (j == c.row_r) parity_col[j+1] ^= ref_rot_down(parity_col[0], c.shift_b, p.z);
+    end
+
+    // Lay the columns into the plane
+    plane = new[p.plane_beats()];
+    foreach (plane[b]) plane[b] = '0;
+    for (int unsigned col = 0; col < p.nb; col++) begin
+      int unsigned start = col * p.z;
+      wide = {{BeatW{1'b0}}, col < p.kb ? payload[col] : parity_col[col-p.kb]};
+      wide = wide << (start % BeatW);
+      plane[start/BeatW] |= wide[BeatW-1:0];
+      if (start / BeatW + 1 < plane.size()) plane[start/BeatW+1] |= wide[2*BeatW-1:BeatW];
+    end
+  endfunction
+
+  // Draw an encodable profile of the given size and encode random payloads
+  // into it; every codeword is checked against H x = 0
+  function automatic tb_case random_case(string name, int unsigned mb, int unsigned kb,
+                                         int unsigned z, int unsigned max_degree,
+                                         int unsigned words);
+    tb_case c = new();
+    ref_profile p = new(name, mb, kb + mb, z);
+    ref_word_t payload[];
+    ref_word_t plane[];
+    int unsigned rows[$];
+    c.name = name;
+    c.prof = p;
+    c.shift_a = $urandom_range(z - 1);
+    c.shift_b = $urandom_range(z - 1);
+    c.row_r = $urandom_range(1, mb - 2);
+    c.words = new();
+    c.words.count = words;
+    c.words.beats = p.plane_beats();
+
+    // Payload columns of random degree and rows, then the parity part
+    for (int unsigned col = 0; col < kb; col++) begin
+      int unsigned degree = $urandom_range(max_degree < mb ? max_degree : mb);
+      rows = {};
+      for (int unsigned row = 0; row < mb; row++) rows.push_back(row);
+      rows.shuffle();
+      for (int unsigned e = 0; e < degree; e++) p.add_entry(rows[e], col, $urandom_range(z - 1));
+    end
+    p.add_entry(0, kb, c.shift_a);
+    p.add_entry(c.row_r, kb, c.shift_b);
+    p.add_entry(mb - 1, kb, c.shift_a);
+    for (int unsigned j = 1; j < mb; j++) begin
+      p.add_entry(j - 1, kb + j, 0);
+      p.add_entry(j, kb + j, 0);
+    end
+
+    for (int unsigned w = 0; w < words; w++) begin
+      payload = new[kb];
+      foreach (payload[col]) begin
+        for (int unsigned part = 0; part < BeatW / 32; part++) payload[col][32*part+:32] = $urandom;
+        payload[col] &= ref_lane_mask(z);
+      end
+      encode(c, payload, plane);
+      if (!ref_is_codeword(p, plane)) $fatal(1, "%s word %0d: testbench encoder broken", name, w);
+      foreach (plane[b]) c.words.word.push_back(plane[b]);
+    end
+    $display("drew %s: Z %0d, mb %0d, kb %0d, a %0d, b %0d, r %0d", name, z, mb, kb, c.shift_a,
+             c.shift_b, c.row_r);
+    return c;
+  endfunction
+
+  // Random encodable profiles of every size the build takes, including a
+  // last parity column that crosses a beat boundary (Z = 48, nb = 11 and
+  // Z = 80, nb = 13), run in random order with random stalls
+  task automatic test_generated();
+    tb_case drawn[$];
+    drawn.push_back(random_case("cross_z48", 4, 7, 48, 4, 3));
+    drawn.push_back(random_case("cross_z80", 5, 8, 80, 5, 3));
+    drawn.push_back(random_case("min_z32", 3, 1, 32, 3, 3));
+    drawn.push_back(random_case("wide_zmax", 12, 152 - 12, MAX_Z, 4, 2));
+    drawn.push_back(random_case("dense_z112", 12, 6, 112, 12, 3));
+    for (int unsigned n = drawn.size(); n < NumProfiles; n++) begin
+      int unsigned mb = $urandom_range(3, MaxRows);
+      int unsigned kb = $urandom_range(1, 24);
+      int unsigned z = WordW * $urandom_range(2, MAX_Z / WordW);
+      drawn.push_back(random_case($sformatf("drawn_%0d", n), mb, kb, z, $urandom_range(1, 12), 3));
+    end
+    foreach (drawn[i]) place(profile_t'(i), drawn[i], gen_t'($urandom));
+    for (int round = 0; round < 4; round++) begin
+      random_stalls();
+      repeat (24) void'(send(profile_t'($urandom_range(drawn.size() - 1)), $urandom));
+      drain($sformatf("drawn profiles, round %0d", round));
+    end
+  endtask
+
   // Watchdog
   always @(posedge clk) begin
     if (tb_watchdog(Watchdog * 20)) tb_finish("watchdog");
@@ -600,7 +708,7 @@ module tb_enc_core #(
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    show_passes = 1'b1;
+    show_passes = $test$plusargs("trace");
     load_cases(dir);
     start_up();
     $display("== test %s, MAX_Z %0d", test_name, MAX_Z);
@@ -612,6 +720,7 @@ module tb_enc_core #(
       "reload": test_reload();
       "reset": test_reset();
       "throughput": test_throughput();
+      "generated": test_generated();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     repeat (20) @(posedge clk);
