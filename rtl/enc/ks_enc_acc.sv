@@ -46,7 +46,7 @@ module ks_enc_acc
   logic start_ok;
   logic accept;
 
-  // Stage B: map word in flight
+  // Column waiting for its map word
   logic b_valid_q;
   logic b_first_col_q;
   logic b_last_col_q;
@@ -54,7 +54,7 @@ module ks_enc_acc
   logic [MAX_Z-1:0] b_data_q;
   logic b_free;
 
-  // Stage C: groups of four circulants
+  // Column applied four circulants a cycle
   logic c_valid_q;
   logic c_first_col_q;
   logic c_last_col_q;
@@ -195,8 +195,8 @@ module ks_enc_acc
     land_job_q  <= {land_job_q[RotatorPipe-2:0], c_job_q};
   end
 
-  // XOR each rotated copy into the lambda of its block row; a job's first
-  // group starts from zero
+  // XOR each rotated copy into the lambda of its block row, from zero at a
+  // job's first group
   logic land_valid;
   logic land_first;
   logic land_last;
@@ -264,7 +264,7 @@ module ks_enc_acc
   `KS_ASSERT_KNOWN(col_ready_known_a, col_ready_o)
   `KS_ASSERT_KNOWN(lam_valid_known_a, lam_valid_o)
 
-  // Check each map word: degree at most 12, rows in ascending order below mb
+  // Check that each map word has degree at most 12 and ascending rows below mb
   `KS_ASSERT(degree_bound_a, c_take |-> 32'(rd_data_i.degree) <= MaxRows)
   for (genvar e = 0; e < MaxRows; e++) begin : g_entry_check
     `KS_ASSERT(row_in_range_a,

@@ -208,8 +208,8 @@ module ks_enc_core
   `KS_ASSERT_KNOWN(job_ready_known_a, job_ready_o)
 
 `ifndef KS_ASSERT_OFF
-  // Count the beats of every job: ceil(K / 256) payload beats in and
-  // ceil(N / 256) - floor(K / 256) codeword beats out
+  // Count ceil(K / 256) payload beats in and ceil(N / 256) - floor(K / 256)
+  // codeword beats out for every job
   localparam int unsigned TrackDepth = 16;
   localparam int unsigned TrackW = $clog2(TrackDepth);
   localparam int unsigned BeatCountW = BeatIndexW + 1;

@@ -80,8 +80,8 @@ module ks_enc_gear
   assign emit = job_valid_i && count_q >= need && out_free && (!last_col || merge_room_i);
   assign push = beat_valid_i && ready_q;
 
-  // Free the beats the column used up: at a job's end also the beat holding
-  // its last bit, whose padding is not cut
+  // Free the beats the column used up, and at a job's end also the beat
+  // with its padding
   always_comb begin
     pops = '0;
     if (emit) begin
@@ -188,7 +188,7 @@ module ks_enc_gear
   `KS_ASSERT_KNOWN(beat_ready_known_a, beat_ready_o)
   `KS_ASSERT_KNOWN(col_valid_known_a, col_valid_o)
 
-  // Check that last marks exactly the beat with bit K - 1, and that the
+  // Check that last marks exactly the beat with bit K - 1 and that the
   // payload is zero from bit K up
   for (genvar i = 0; i < Slots; i++) begin : g_last_check
     `KS_ASSERT(beat_last_a, 32'(pops) > i |-> slot_last_q[i] == (last_col && 32'(pops) == i + 1))

@@ -34,7 +34,7 @@ module ks_enc_map
     input  logic         inval_valid_i,
     input  profile_t     inval_profile_i,
 
-    // Column reads of the accumulator; the last column of a job frees its use
+    // Column reads of the accumulator, where a job's last column frees its use
     input  logic       rd_valid_i,
     input  copy_t      rd_copy_i,
     input  block_col_t rd_col_i,
@@ -71,7 +71,7 @@ module ks_enc_map
   copy_t                      fetch_copy_q;
   profile_t                   req_profile_q;
 
-  // Bind decision
+  // Copy choice for the head job
   logic       [MapCopies-1:0] match;
   logic       [MapCopies-1:0] free;
   logic                       hit;
@@ -112,8 +112,8 @@ module ks_enc_map
   assign hit = |match;
   assign hit_copy = copy_t'(match[1]);
 
-  // Pick a copy to refill: one not in use, an empty one first, else the
-  // one bound longer ago
+  // Refill a copy not in use, an empty one first, else the one bound
+  // longer ago
   always_comb begin
     if (free[0] && free[1]) begin
       if (tag_valid_q[0] != tag_valid_q[1]) begin
@@ -262,8 +262,8 @@ module ks_enc_map
   `KS_ASSERT(map_beat_degree_a, beat_fire |-> 32'(map_i.map.degree) <= MaxRows)
   `KS_ASSERT(fetch_fills_a, fetch_active_q |-> filling_q[fetch_copy_q])
 
-  // Check ownership: a copy is refilled only without users, a tag is never
-  // held by both copies, and a read names a copy tagged with its job
+  // Check that a copy is refilled only without users, that no tag is held
+  // twice, and that a read names a copy tagged with its job
   `KS_ASSERT(refill_unused_a, start_fetch |-> users_q[victim] == '0)
   `KS_ASSERT(one_fetch_a, start_fetch |-> !fetch_active_q)
   `KS_ASSERT(match_onehot_a, head_valid |-> $onehot0(match))

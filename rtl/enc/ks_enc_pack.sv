@@ -72,7 +72,7 @@ module ks_enc_pack
   assign beat_full = col_end >= word_sum_t'(BeatWords);
   assign col_words = par_data_i;
 
-  // Place the column at its word; its lanes from Z up are zero
+  // Place the column at its word offset
   for (genvar w = 0; w < PlaceWords; w++) begin : g_place
     logic [WordW-1:0] from_col;
 

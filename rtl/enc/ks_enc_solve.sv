@@ -70,8 +70,8 @@ module ks_enc_solve
   assign out_free = !par_valid_q || par_ready_i;
   assign emit = state_q == SolveEmit && out_free;
 
-  // Steps: two of the lambda sum, five of the two rotations, then one
-  // parity column a cycle
+  // Sum the lambdas in two steps and rotate in five, then send one parity
+  // column a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SolveIdle;
@@ -181,8 +181,8 @@ module ks_enc_solve
     end
   end
 
-  // Walk the dual diagonal: p_1 = lambda_0 + P_a p_0, then
-  // p_(j+1) = p_j + lambda_j, plus P_b p_0 (the sum) at row r
+  // Walk the dual diagonal from p_1 = lambda_0 + P_a p_0, adding P_b p_0
+  // (the sum) after row r
   always_comb begin
     if (col_q == '0) begin
       next_p = p0_q;
