@@ -21,6 +21,7 @@ suites=(
   "stripe:1:JOBS=1 dv/stripe/run.sh $build/stripe"
   "lib:1:KS_JOBS=1 dv/lib/run.sh $build/lib"
   "profile:1:JOBS=1 dv/profile/run.sh $build/profile"
+  "enc_core:1:JOBS=1 dv/enc/run_core.sh $build/enc_core"
   "regs_header:1:dv/regs/run.sh $build/regs"
   "tracker:1:JOBS=1 dv/tracker/run.sh $build/tracker"
   "recovery:1:JOBS=1 dv/recovery/run.sh $build/recovery"

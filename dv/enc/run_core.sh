@@ -2,7 +2,7 @@
 # Build the encoder datapath testbench and run its tests
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-build=${1:-build/enc}
+build=${1:-build/enc_core}
 jobs=${JOBS:-2}
 cases=${CASES:-dv/tests/cases}
 mkdir -p "$build"
