@@ -82,6 +82,8 @@ module ks_enc_acc
   assign rd_profile_o = col_tag_i.profile;
   assign rd_gen_o = col_tag_i.gen;
 
+  // The map word stays on the RAM output while its column waits in stage B,
+  // because the next read is issued only as the column moves on
   assign c_last_group = c_left_q <= DegreeW'(Rotators);
   assign c_free = !c_valid_q || c_last_group;
   assign c_take = b_valid_q && c_free;
