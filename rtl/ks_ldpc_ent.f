@@ -55,5 +55,13 @@ rtl/postdec/ks_postdec_head.sv
 rtl/postdec/ks_postdec_resp.sv
 rtl/postdec/ks_postdec_write.sv
 rtl/postdec/ks_postdec.sv
+rtl/enc/ks_enc_pkg.sv
+rtl/enc/ks_enc_intake.sv
+rtl/enc/ks_enc_fetch.sv
+rtl/enc/ks_enc_crc.sv
+rtl/enc/ks_enc_buf.sv
+rtl/enc/ks_enc_out.sv
+rtl/enc/ks_enc_cpl.sv
+rtl/enc/ks_enc.sv
 rtl/ks_ldpc.sv
 rtl/ks_ldpc_ent.sv
