@@ -64,5 +64,13 @@ rtl/enc/ks_enc_acc.sv
 rtl/enc/ks_enc_solve.sv
 rtl/enc/ks_enc_pack.sv
 rtl/enc/ks_enc_core.sv
+rtl/enc/ks_enc_pkg.sv
+rtl/enc/ks_enc_intake.sv
+rtl/enc/ks_enc_fetch.sv
+rtl/enc/ks_enc_crc.sv
+rtl/enc/ks_enc_buf.sv
+rtl/enc/ks_enc_out.sv
+rtl/enc/ks_enc_cpl.sv
+rtl/enc/ks_enc.sv
 rtl/ks_ldpc.sv
 rtl/ks_ldpc_ent.sv
