@@ -8,11 +8,14 @@ writes the corrected payload into buffer memory over AXI4 and returns a
 completion that says what happened. A read that fails is escalated inside the
 block through a history read, a retry table, a valley search, a soft read with
 a layered min-sum soft decoder and, for a codeword in an XOR stripe, a rebuild
-from the other members.
+from the other members. For the program path, you give it a program
+descriptor, and it reads the data part from buffer memory, encodes the
+codeword and hands it to the channel sequencers.
 
-This is release 1.0 of both builds, and its `VERSION` register reads 1.0
-(0x00010000). Every feature below is built and runs at the top level of both
-builds. What was not run or not met is in the known-issues list at the end.
+This is version 1.1 of both builds, and its `VERSION` register reads 1.1
+(0x00010001). It adds the LDPC encoder of the program path to release 1.0.
+Every feature below is built and runs at the top level of both builds. What
+was not run or not met is in the known-issues list at the end.
 
 ```
  descriptors --> intake / context table --> recovery sequencer <--> threshold tracker
@@ -27,7 +30,22 @@ builds. What was not run or not met is in the known-issues list at the end.
                     v                         |
    post-decode check: CRC, AXI4 write master, completions --> completions
                     | member payloads --> stripe rebuild
+
+ program descriptors --> encoder: AXI4 reads, CRC, column gearbox, --> program requests
+                         accumulator, parity solver, two-codeword     and planes
+                         buffer (profiles and column maps shared)  --> program completions
 ```
+
+| Interface | Direction | Carries |
+|---|---|---|
+| Job descriptors, completions | in, out, valid-ready | `desc_t`, `cpl_t` |
+| APB4 slave | in | 32-bit registers, `sw/ks_ldpc_regs.h` |
+| AXI4 master, write channels | out | corrected payloads, 256-bit data |
+| Flash read requests, flash data | out valid-ready, in AXI4-Stream | `flash_req_t`, 256-bit beats tagged with `flash_user_t` |
+| Program descriptors, program completions | in, out, valid-ready | `prog_desc_t`, `prog_cpl_t` |
+| AXI4 master, read channels | out | data parts of program jobs, 256-bit data |
+| Program requests, program data | out valid-ready, out AXI4-Stream | `prog_req_t`, codeword planes |
+| Interrupt | out | level |
 
 ## Features
 
@@ -68,6 +86,14 @@ builds. What was not run or not met is in the known-issues list at the end.
   syndrome weight.
 - Register file with settings, statistics counters, an error log and an
   interrupt. A C header is in `sw/ks_ldpc_regs.h`.
+- An LDPC encoder for the program path. It takes any valid profile whose
+  parity part has the dual-diagonal structure of the specification
+  (`PROF_ENCODABLE`), reads the data part over AXI4 in bursts of up to 16
+  beats, appends its CRC-32, and sends a program request and the codeword's
+  plane to the channel sequencers in descriptor order. A codeword whose read
+  returns an error is dropped whole and completes READ_ERROR. It encodes a
+  Z = 256, 140-column codeword in FIXME cycles (target 211, 9 GB/s), measured by
+  `make test` (top-level `program_throughput`).
 
 The specification is `doc/interface.rst`. The design review and the tests that
 cover its findings are in `doc/design_review.rst`, the tests in
