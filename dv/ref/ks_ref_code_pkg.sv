@@ -30,6 +30,12 @@ package ks_ref_code_pkg;
   //   ref_hard_result_t ref_hard_decode(ref_profile p, ref_word_t channel[],
   //                                     int unsigned max_iter, ref_thresh_t thresh)
   //   hard_result_t ref_to_hard_result(ctx_t ctx, ref_hard_result_t r)
+  //   bit ref_parity_structure(ref_profile p, output int unsigned shift_a, shift_b, row_r)
+  //   parity_info_t ref_parity_info(ref_profile p)      zero when not encodable
+  //   int unsigned ref_data_bytes(ref_profile p)        D = K / 8 - 4
+  //   int unsigned ref_fetch_beats(ref_profile p)       ceil(D / 32)
+  //   void ref_frame_payload(ref_profile p, byte unsigned data[], output byte unsigned payload[])
+  //   void ref_encode(ref_profile p, byte unsigned payload[], output ref_word_t plane[])
   //
   // A plane holds codeword bit i at bit i mod 256 of beat i / 256. Bits past
   // N are ignored on input and zero on output. Element d - 1 of a
@@ -467,6 +473,104 @@ package ks_ref_code_pkg;
     h.initial_weight = SyndW'(r.initial_weight);
     h.final_weight = SyndW'(r.final_weight);
     return h;
+  endfunction
+
+  // Shifts a and b and row r of an encodable parity part
+  function automatic bit ref_parity_structure(ref_profile p, output int unsigned shift_a,
+                                              output int unsigned shift_b,
+                                              output int unsigned row_r);
+    /*verilator no_inline_task*/
+    int unsigned first = p.kb;
+    shift_a = 0;
+    shift_b = 0;
+    row_r   = 0;
+    if (p.mb < 3 || p.col_degree[first] != 3) return 0;
+    if (p.col_row[first][0] != 0 || p.col_row[first][2] != p.mb - 1) return 0;
+    if (p.col_row[first][1] == 0 || p.col_row[first][1] >= p.mb - 1) return 0;
+    if (p.col_shift[first][0] != p.col_shift[first][2]) return 0;
+    for (int unsigned j = 1; j < p.mb; j++) begin
+      if (p.col_degree[first+j] != 2) return 0;
+      if (p.col_row[first+j][0] != j - 1 || p.col_row[first+j][1] != j) return 0;
+      if (p.col_shift[first+j][0] != 0 || p.col_shift[first+j][1] != 0) return 0;
+    end
+    shift_a = p.col_shift[first][0];
+    shift_b = p.col_shift[first][1];
+    row_r   = p.col_row[first][1];
+    return 1;
+  endfunction
+
+  function automatic parity_info_t ref_parity_info(ref_profile p);
+    /*verilator no_inline_task*/
+    parity_info_t info = '0;
+    int unsigned shift_a, shift_b, row_r;
+    if (ref_parity_structure(p, shift_a, shift_b, row_r)) begin
+      info.shift_a = ShiftW'(shift_a);
+      info.shift_b = ShiftW'(shift_b);
+      info.row_r   = BlockRowW'(row_r);
+    end
+    return info;
+  endfunction
+
+  function automatic int unsigned ref_data_bytes(ref_profile p);
+    /*verilator no_inline_task*/
+    return p.kb * p.z / 8 - 4;
+  endfunction
+
+  function automatic int unsigned ref_fetch_beats(ref_profile p);
+    /*verilator no_inline_task*/
+    return (ref_data_bytes(p) + BeatBytes - 1) / BeatBytes;
+  endfunction
+
+  // Append the CRC-32 of the data part, least significant byte first
+  function automatic void ref_frame_payload(ref_profile p, byte unsigned data[],
+                                            output byte unsigned payload[]);
+    /*verilator no_inline_task*/
+    logic [31:0] crc;
+    int unsigned size = ref_data_bytes(p);
+    if (data.size() != size)
+      $fatal(1, "%s: data part of %0d bytes, not %0d", p.name, data.size(), size);
+    crc = ref_crc32(data);
+    payload = new[size + 4];
+    foreach (data[j]) payload[j] = data[j];
+    for (int unsigned i = 0; i < 4; i++) payload[size+i] = crc[8*i+:8];
+  endfunction
+
+  // Encode a payload with the dual-diagonal equations of an encodable profile
+  function automatic void ref_encode(ref_profile p, byte unsigned payload[],
+                                     output ref_word_t plane[]);
+    /*verilator no_inline_task*/
+    ref_word_t start [];
+    ref_word_t cols  [];
+    ref_word_t lambda[MaxRows];
+    ref_word_t sum;
+    int unsigned shift_a, shift_b, row_r;
+    if (!ref_parity_structure(p, shift_a, shift_b, row_r)) $fatal(1, "%s is not encodable", p.name);
+    if (payload.size() != (p.kb * p.z / 8))
+      $fatal(1, "%s: payload of %0d bytes, not %0d", p.name, payload.size(), (p.kb * p.z / 8));
+
+    // Split the payload into block columns
+    start = new[((p.nb * p.z + BeatW - 1) / BeatW)];
+    foreach (start[b]) start[b] = '0;
+    foreach (payload[j]) start[j/BeatBytes][8*(j%BeatBytes)+:8] = payload[j];
+    ref_plane_to_cols(p, start, cols);
+
+    // Sum each block row over its payload circulants
+    foreach (lambda[i]) lambda[i] = '0;
+    foreach (p.entry_row[e]) begin
+      if (p.entry_col[e] < p.kb)
+        lambda[p.entry_row[e]] ^= ref_rot_down(cols[p.entry_col[e]], p.entry_shift[e], p.z);
+    end
+
+    // Solve p_0, then walk the dual diagonal
+    sum = '0;
+    for (int unsigned i = 0; i < p.mb; i++) sum ^= lambda[i];
+    cols[p.kb]   = ref_rot_up(sum, shift_b, p.z);
+    cols[p.kb+1] = lambda[0] ^ ref_rot_down(cols[p.kb], shift_a, p.z);
+    for (int unsigned j = 1; j + 1 < p.mb; j++) begin
+      cols[p.kb+j+1] = cols[p.kb+j] ^ lambda[j];
+      if (j == row_r) cols[p.kb+j+1] ^= ref_rot_down(cols[p.kb], shift_b, p.z);
+    end
+    ref_cols_to_plane(p, cols, plane);
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
