@@ -19,6 +19,7 @@ suites=(
   "staging:1:JOBS=1 dv/staging/run.sh $build/staging"
   "hard_dec:1:JOBS=2 dv/hard_dec/run.sh $build/hard_dec"
   "stripe:1:JOBS=1 dv/stripe/run.sh $build/stripe"
+  "enc:1:JOBS=1 dv/enc/run.sh $build/enc"
   "lib:1:KS_JOBS=1 dv/lib/run.sh $build/lib"
   "profile:1:JOBS=1 dv/profile/run.sh $build/profile"
   "regs_header:1:dv/regs/run.sh $build/regs"

@@ -101,8 +101,9 @@ make lint elab test coverage formal mutants
 | `make pnr`, `make pnr-report` | ASAP7 layout of the full-size units and recovery's event pipeline (`PNR_UNITS`), one at a time, and the table of their results (hours, outside CI) |
 | `make pnr-count` | Cell and macro counts of every row of `syn/pnr/units.txt` from the flow's synthesis step alone, before layout (outside CI) |
 
-`python3 dv/gen/gen_cases.py`, `gen_soft_cases.py` and `gen_stripe_cases.py`
-write the generated profiles and codewords in `dv/tests/cases/` again.
+`python3 dv/gen/gen_cases.py`, `gen_soft_cases.py`, `gen_stripe_cases.py` and
+`gen_enc_cases.py` write the generated profiles and codewords in
+`dv/tests/cases/` again.
 
 ## Measured results
 
