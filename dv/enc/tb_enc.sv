@@ -445,7 +445,8 @@ module tb_enc #(
 
   function automatic enc_acquire_rsp_t acquire_answer(int unsigned number);
     enc_acquire_rsp_t rsp = '0;
-    rsp.encodable = table_valid[number] && structure_holds(table_prof[number]);
+    rsp.valid = table_valid[number] && !table_open[number];
+    rsp.encodable = rsp.valid && structure_holds(table_prof[number]);
     rsp.ok = rsp.encodable;
     rsp.gen = table_gen[number];
     if (table_prof[number] != null) rsp.geom = table_prof[number].geom();
