@@ -8,7 +8,7 @@ jobs=${JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-all_tests=(random read_errors backpressure desc_error reset boundary reload mixed enable
+all_tests=(random read_errors backpressure desc_error reset boundary reload mixed stream slow_ports enable
   throughput throughput2)
 ent_only=" throughput throughput2 "
 tests=("${@:-${all_tests[@]}}")

@@ -247,6 +247,8 @@ module tb_enc #(
   int unsigned lat_max;
   int unsigned err_rate;
   int unsigned exokay_rate;
+  int unsigned reload_rate;
+  int unsigned reloads;
   bit hold_preq;
   bit hold_pd;
   bit hold_cpl;
@@ -1042,8 +1044,40 @@ module tb_enc #(
       else if (roll < 11) j.desc.profile = profile_t'($urandom_range(12, 15));
       queue_job(j);
       if (chance(15)) wait_cycles($urandom_range(300));
+      if (chance(reload_rate)) reload_idle();
     end
     wait_done();
+  endtask
+
+  // Reload an idle profile with its own matrix, as an OPEN and COMMIT under traffic
+  function automatic void reload_idle();
+    int unsigned number = $urandom_range(NumProfiles - 1);
+    if (holds[number] != 0 || !table_valid[number]) return;
+    foreach (acq_wait[i]) if (acq_wait[i].desc.profile == profile_t'(number)) return;
+    open_profile(number);
+    table_valid[number] = 1;
+    table_open[number]  = 0;
+    reloads++;
+  endfunction
+
+  // Every port at full rate and a short read latency, profiles in turn
+  task automatic test_stream();
+    set_rates(100);
+    lat_min = 1;
+    lat_max = 4;
+    for (int i = 0; i < 120; i++) queue_on(usable[(i*7)%usable.size()], 1);
+    wait_done();
+  endtask
+
+  // Slow profile unit and R channel against fast sinks
+  task automatic test_slow_ports();
+    set_rates(100);
+    p_acq = 15;
+    p_rel = 10;
+    p_map_req = 20;
+    p_map = 25;
+    p_r = 30;
+    test_random(60);
   endtask
 
   // R errors on the first, middle and last beat, then at random
@@ -1139,7 +1173,7 @@ module tb_enc #(
 
   // Reset while reading, while sending and with completions held
   task automatic test_reset();
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < 12; i++) begin
       automatic longint unsigned start = cycle;
       queue_on(i < 3 ? usable[0] : any_usable(), 3);
       test_random(3);
@@ -1217,7 +1251,9 @@ module tb_enc #(
     queue_on(usable[0], 6);
     while (accepted < 6) @(posedge clk);
     @(negedge clk) enable = 1'b0;
-    taken_before = accepted;
+
+    // Allow the first disabled cycle, in which a ready registered from enable_i may still be high
+    @(negedge clk) taken_before = accepted;
     wait_cycles(3000);
     tb_check(accepted == taken_before && cpl_order.size() == 0, $sformatf(
              "jobs in flight finish while disabled, %0d taken", accepted - taken_before));
@@ -1273,6 +1309,8 @@ module tb_enc #(
     hold_cpl = 0;
     err_rate = 0;
     exokay_rate = 0;
+    reload_rate = 0;
+    reloads = 0;
     foreach (holds[p]) begin
       holds[p] = 0;
       table_valid[p] = 0;
@@ -1300,7 +1338,9 @@ module tb_enc #(
 
     case (test_name)
       "random": begin
-        test_random(60);
+        reload_rate = 5;
+        test_random(200);
+        tb_check(reloads > 0, $sformatf("%0d idle profiles reloaded under traffic", reloads));
         tb_check(cov_straddle > 0 && cov_multi_cycle > 0, $sformatf(
                  "straddling and multi-cycle columns sent (%0d, %0d)", cov_straddle, cov_multi_cycle
                  ));
@@ -1312,6 +1352,8 @@ module tb_enc #(
       "boundary": test_boundary();
       "reload": test_reload();
       "mixed": test_mixed();
+      "stream": test_stream();
+      "slow_ports": test_slow_ports();
       "enable": test_enable();
       "throughput": test_throughput(0);
       "throughput2": test_throughput(1);
