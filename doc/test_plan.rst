@@ -582,6 +582,26 @@ last column names some of them.
      - Stripe rebuild
      - A member fails, the second failure of the stripe
      - Top-level ``stripe_two_fail``, stripe unit ``two_fail``
+   * - ``ks_enc_gear.straddle_c``
+     - Encoder
+     - A block column straddles two payload beats
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_acc.multi_group_c``
+     - Encoder
+     - A payload column of more than four circulants takes more than one accumulator cycle
+     - Encoder unit ``random``, ``read_errors``
+   * - ``ks_enc.read_error_c``
+     - Encoder
+     - A codeword whose read failed is dropped and completes READ_ERROR
+     - Encoder unit ``read_errors``
+   * - ``ks_enc.slots_full_c``
+     - Encoder
+     - Both codeword slots are owned
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc.request_held_c``
+     - Encoder
+     - A program request is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
