@@ -982,6 +982,11 @@ module tb_enc #(
     wait_done();
     repeat (200) @(posedge clk);
     foreach (holds[p]) left += holds[p];
+
+    // Drop the codewords that failed their read, which no later request passed
+    while (send_order.size() != 0 && send_order[0].read_error && send_order[0].beats_back ==
+           send_order[0].fetch_beats)
+      void'(send_order.pop_front());
     tb_check(
         !busy() && acq_wait.size() == 0 && send_order.size() == 0 &&
                  plane_order.size() == 0 && release_order.size() == 0 &&
@@ -1051,9 +1056,15 @@ module tb_enc #(
 
   // Reload an idle profile with its own matrix, as an OPEN and COMMIT under traffic
   function automatic void reload_idle();
-    int unsigned number = $urandom_range(NumProfiles - 1);
-    if (holds[number] != 0 || !table_valid[number]) return;
-    foreach (acq_wait[i]) if (acq_wait[i].desc.profile == profile_t'(number)) return;
+    int unsigned idle[$];
+    int unsigned number;
+    for (int unsigned p = 0; p < NumProfiles; p++) begin
+      automatic bit waiting = 0;
+      foreach (acq_wait[i]) if (acq_wait[i].desc.profile == profile_t'(p)) waiting = 1;
+      if (holds[p] == 0 && table_valid[p] && !waiting) idle.push_back(p);
+    end
+    if (idle.size() == 0) return;
+    number = idle[$urandom_range(idle.size()-1)];
     open_profile(number);
     table_valid[number] = 1;
     table_open[number]  = 0;
@@ -1076,6 +1087,7 @@ module tb_enc #(
     p_rel = 10;
     p_map_req = 20;
     p_map = 25;
+    p_ar = 10;
     p_r = 30;
     test_random(60);
   endtask
