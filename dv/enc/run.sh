@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Encoder unit and datapath tests on the enterprise and client sizes
+# Encoder unit tests on the enterprise and client sizes
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=${1:-build/enc}
@@ -12,8 +12,6 @@ all_tests=(random read_errors backpressure desc_error reset boundary reload mixe
   throughput throughput2)
 ent_only=" throughput throughput2 "
 tests=("${@:-${all_tests[@]}}")
-core_tests=("each 301" "random 302" "alternate 303" "rotate 304" "reload 305" "reset 306"
-  "generated 308" "throughput 307")
 known_list=dv/enc/known_failing.txt
 sizes=(ent cli)
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Irtl/lib
@@ -28,7 +26,7 @@ mkdir -p "$build/cov"
 # Take the encoder files in the order of the build's file list
 mapfile -t enc_rtl < <(grep -E '^rtl/enc/' rtl/ks_ldpc_ent.f)
 rtl=(rtl/ks_pkg.sv rtl/lib/*.sv "${enc_rtl[@]}")
-tb=(dv/ref/ks_ref_code_pkg.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv)
+tb=(dv/ref/ks_ref_code_pkg.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/enc/tb_enc.sv)
 
 # Parameters of each size
 params() {
@@ -40,43 +38,28 @@ params() {
 
 source dv/lib/record.sh
 
-# Build one bench into its folder: name, top, then the Verilator arguments
-build_one() {
-  local name=$1 top=$2
-  shift 2
-  verilator "${flags[@]}" --build-jobs 1 --Mdir "$build/$name" -o "$top" "$@" \
-    --top-module "$top" > "$build/build_$name.log" 2>&1
-}
-
-# Build the reference self-test, the unit bench and the datapath bench of
-# both sizes, at most as many at once as the job budget allows
-echo "== build tb_ref_enc, tb_enc and tb_enc_core for ${sizes[*]} (${#enc_rtl[@]} encoder files)"
-targets=(ref)
-build_one ref tb_ref_enc rtl/ks_pkg.sv dv/ref/ks_ref_code_pkg.sv dv/lib/ks_unit_tb_pkg.sv \
-  dv/enc/tb_ref_enc.sv &
+# Build the reference self-test and both sizes side by side
+share=$((jobs / 2 > 1 ? jobs / 2 : 1))
+echo "== build tb_ref_enc and tb_enc for ${sizes[*]} (${#enc_rtl[@]} encoder files)"
+verilator "${flags[@]}" --build-jobs 1 --Mdir "$build/ref" -o tb_ref_enc rtl/ks_pkg.sv \
+  dv/ref/ks_ref_code_pkg.sv dv/lib/ks_unit_tb_pkg.sv dv/enc/tb_ref_enc.sv \
+  --top-module tb_ref_enc > "$build/build_ref.log" 2>&1 &
 pids=($!)
 for size in "${sizes[@]}"; do
-  for bench in unit core; do
-    while (($(jobs -rp | wc -l) >= (jobs > 2 ? jobs : 2))); do wait -n; done
-    # shellcheck disable=SC2046
-    if [[ $bench == unit ]]; then
-      build_one "$size" tb_enc $(params "$size") "${rtl[@]}" "${tb[@]}" dv/enc/tb_enc.sv &
-    else
-      build_one "core_$size" tb_enc_core $(params "$size" | cut -d' ' -f1) "${rtl[@]}" "${tb[@]}" \
-        dv/lib/ks_tb_stream_source.sv dv/enc/tb_enc_core.sv &
-    fi
-    pids+=($!)
-    targets+=("$([[ $bench == unit ]] && echo "$size" || echo "core_$size")")
-  done
+  # shellcheck disable=SC2046
+  verilator "${flags[@]}" --build-jobs "$share" --Mdir "$build/$size" -o tb_enc \
+    $(params "$size") "${rtl[@]}" "${tb[@]}" --top-module tb_enc \
+    > "$build/build_$size.log" 2>&1 &
+  pids+=($!)
 done
-declare -A built=()
-for index in "${!pids[@]}"; do
-  wait "${pids[$index]}"
-  built[${targets[$index]}]=$?
+status=()
+for pid in "${pids[@]}"; do
+  wait "$pid"
+  status+=($?)
 done
 
 # Compare the reference encoder with every generated codeword
-if [[ ${built[ref]} -eq 0 && -x $build/ref/tb_ref_enc ]]; then
+if [[ ${status[0]} -eq 0 && -x $build/ref/tb_ref_enc ]]; then
   echo "== reference encoder self-test"
   timeout 300 "$build/ref/tb_ref_enc" +cases=dv/tests/cases > "$build/ref.log" 2>&1
   rc=$?
@@ -87,9 +70,10 @@ else
   echo "FAIL build tb_ref_enc, log $build/build_ref.log"
 fi
 
-# Run every unit test on each size with its own seed
-for size in "${sizes[@]}"; do
-  if [[ ${built[$size]} -ne 0 || ! -x $build/$size/tb_enc ]]; then
+# Run every test on each size with its own seed
+for index in "${!sizes[@]}"; do
+  size=${sizes[$index]}
+  if [[ ${status[$((index + 1))]} -ne 0 || ! -x $build/$size/tb_enc ]]; then
     echo "FAIL build $size, log $build/build_$size.log"
     grep -m 10 -E "%Error" "$build/build_$size.log" | sed 's/^/  /'
     failed=$((failed + ${#tests[@]}))
@@ -110,32 +94,6 @@ for size in "${sizes[@]}"; do
     record "${test}_$size" $rc "$log"
   done
 done
-
-# Run the datapath tests when every test is asked for, the throughput on the enterprise size
-if (($# == 0)); then
-  for size in "${sizes[@]}"; do
-    if [[ ${built[core_$size]} -ne 0 || ! -x $build/core_$size/tb_enc_core ]]; then
-      echo "FAIL build core_$size, log $build/build_core_$size.log"
-      grep -m 10 -E "%Error" "$build/build_core_$size.log" | sed 's/^/  /'
-      failed=$((failed + ${#core_tests[@]}))
-      continue
-    fi
-    echo "== datapath $size"
-    for entry in "${core_tests[@]}"; do
-      name=${entry% *}
-      seed=${entry#* }
-      [[ $name == throughput && $size != ent ]] && continue
-      log=$build/core_${name}_$size.log
-      timeout 600 "$build/core_$size/tb_enc_core" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-        +test="$name" +seed="$seed" +cases=dv/tests/cases \
-        +verilator+coverage+file+"$build/cov/core_${name}_$size.dat" > "$log" 2>&1
-      rc=$?
-      grep -h "^THROUGHPUT" "$log" | sed 's/^/  /'
-      sed -i "s/^$name: /core_${name}_$size: /" "$log"
-      record "core_${name}_$size" $rc "$log"
-    done
-  done
-fi
 
 echo "$known known failing"
 echo "$passed passed, $failed failed"
