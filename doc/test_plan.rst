@@ -259,9 +259,6 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
-   * - ``dv/enc`` (both sizes)
-     - ``ref_enc``, then ``random``, ``read_errors``, ``backpressure``, ``desc_error``, ``reset``, ``boundary``, ``reload``, ``mixed``, ``stream``, ``slow_ports``, ``enable``, and ``throughput`` and ``throughput2`` on the enterprise size
-     - ``ref_enc`` encodes the data part of every generated codeword of the encodable profiles again with the reference encoder, bit for bit, and checks the parity structure of each profile against the generator's table. The tests drive ``ks_enc`` alone between models of the profile unit (acquire answer one cycle after the handshake, release, column map beats with stalls, invalidate pulses), an AXI read slave with R latency up to 200 cycles and SLVERR or DECERR on chosen or random beats, and sinks with random backpressure. Every plane is checked bit for bit against the reference encoder and for H x = 0, with its request fields, the request after the codeword's last R beat and no later than the first plane beat, and requests, planes and completions in descriptor order. Completions carry the expected status and CRC, error log entries their cause or first ``rresp``, and a DESC_ERROR or READ_ERROR job sends neither request nor beat. Each AR burst has the fixed fields, at most 16 beats and no 4 KiB crossing, and the bursts cover exactly the data part. Every profile use is acquired once and released once after the job's last beat, and no acquire is made for causes 2 and 3. ``boundary`` runs data parts that end on a beat boundary, are empty or put the CRC across a beat, each followed by more jobs and an OPEN of its profile. ``reload`` reloads a profile between jobs, twice with the generation back at its old value, and ``random`` reloads idle profiles while jobs run. ``stream`` runs every port at full rate with a read latency of 1 to 4 cycles, and ``slow_ports`` stalls the profile unit's ports and both read channels against fast sinks. ``enable`` checks that no descriptor is taken while ``enable_i`` is low, except in its first low cycle, in which a ready registered from it may still be high, as in the read path's intake, and that jobs in flight still finish. ``reset`` resets the unit 12 times while it reads, sends or holds completions, and offers a descriptor from the last reset cycle on. ``throughput`` and ``throughput2`` send 24 codewords of a Z = 256, ``kb`` = 140 profile, or of two such profiles in turn, at a read latency of 200 cycles without backpressure, and fail above 211 cycles per codeword after the first four. The testbench counts five events at the ports and fails the test meant to reach each when it does not: a column that straddles two beats and a payload column of degree above 4 (``random``), a codeword dropped on a read error (``read_errors``), a codeword fully read while the one before is still being sent, which holds both slots, and a request held by backpressure (``backpressure``). A test named in ``dv/enc/known_failing.txt`` is reported apart
    * - ``dv/profile``
      - ``list``, ``share``, ``llr``, ``reset``, ``map``
      - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged
@@ -271,6 +268,9 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/recovery``
      - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset`` at the sizes of both builds
      - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first
+   * - ``dv/enc`` (both sizes)
+     - ``ref_enc``, then ``random``, ``read_errors``, ``backpressure``, ``desc_error``, ``reset``, ``boundary``, ``reload``, ``mixed``, ``stream``, ``slow_ports``, ``enable``, and ``throughput`` and ``throughput2`` on the enterprise size
+     - ``ref_enc`` encodes the data part of every generated codeword of the encodable profiles again with the reference encoder, bit for bit, and checks the parity structure of each profile against the generator's table. The tests drive ``ks_enc`` alone between models of the profile unit (acquire answer one cycle after the handshake, release, column map beats with stalls, invalidate pulses), an AXI read slave with R latency up to 200 cycles and SLVERR or DECERR on chosen or random beats, and sinks with random backpressure. Every plane is checked bit for bit against the reference encoder and for H x = 0, with its request fields, the request after the codeword's last R beat and no later than the first plane beat, and requests, planes and completions in descriptor order. Completions carry the expected status and CRC, error log entries their cause or first ``rresp``, and a DESC_ERROR or READ_ERROR job sends neither request nor beat. Each AR burst has the fixed fields, at most 16 beats and no 4 KiB crossing, and the bursts cover exactly the data part. Every profile use is acquired once and released once after the job's last beat, and no acquire is made for causes 2 and 3. ``boundary`` runs data parts that end on a beat boundary, are empty or put the CRC across a beat, each followed by more jobs and an OPEN of its profile. ``reload`` reloads a profile between jobs, twice with the generation back at its old value, and ``random`` reloads idle profiles while jobs run. ``stream`` runs every port at full rate with a read latency of 1 to 4 cycles, and ``slow_ports`` stalls the profile unit's ports and both read channels against fast sinks. ``enable`` checks that no descriptor is taken while ``enable_i`` is low, except in its first low cycle, in which a ready registered from it may still be high, as in the read path's intake, and that jobs in flight still finish. ``reset`` resets the unit 12 times while it reads, sends or holds completions, and offers a descriptor from the last reset cycle on. ``throughput`` and ``throughput2`` send 24 codewords of a Z = 256, ``kb`` = 140 profile, or of two such profiles in turn, at a read latency of 200 cycles without backpressure, and fail above 211 cycles per codeword after the first four. The testbench counts five events at the ports and fails the test meant to reach each when it does not: a column that straddles two beats and a payload column of degree above 4 (``random``), a codeword dropped on a read error (``read_errors``), a codeword fully read while the one before is still being sent, which holds both slots, and a request held by backpressure (``backpressure``). A test named in ``dv/enc/known_failing.txt`` is reported apart
 
 Coverage
 --------
