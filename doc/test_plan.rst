@@ -268,6 +268,9 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/recovery``
      - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset`` at the sizes of both builds
      - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first
+   * - ``dv/enc`` (both sizes)
+     - ``ref_enc``, then ``random``, ``read_errors``, ``backpressure``, ``desc_error``, ``reset``, ``boundary``, ``reload``, ``mixed``, ``stream``, ``slow_ports``, ``enable``, and ``throughput`` and ``throughput2`` on the enterprise size
+     - ``ref_enc`` encodes the data part of every generated codeword of the encodable profiles again with the reference encoder, bit for bit, and checks the parity structure of each profile against the generator's table. The tests drive ``ks_enc`` alone between models of the profile unit (acquire answer one cycle after the handshake, release, column map beats with stalls, invalidate pulses), an AXI read slave with R latency up to 200 cycles and SLVERR or DECERR on chosen or random beats, and sinks with random backpressure. Every plane is checked bit for bit against the reference encoder and for H x = 0, with its request fields, the request after the codeword's last R beat and no later than the first plane beat, and requests, planes and completions in descriptor order. Completions carry the expected status and CRC, error log entries their cause or first ``rresp``, and a DESC_ERROR or READ_ERROR job sends neither request nor beat. Each AR burst has the fixed fields, at most 16 beats and no 4 KiB crossing, and the bursts cover exactly the data part. Every profile use is acquired once and released once after the job's last beat, and no acquire is made for causes 2 and 3. ``boundary`` runs data parts that end on a beat boundary, are empty or put the CRC across a beat, each followed by more jobs and an OPEN of its profile. ``reload`` reloads a profile between jobs, twice with the generation back at its old value, and ``random`` reloads idle profiles while jobs run. ``stream`` runs every port at full rate with a read latency of 1 to 4 cycles, and ``slow_ports`` stalls the profile unit's ports and both read channels against fast sinks. ``enable`` checks that no descriptor is taken while ``enable_i`` is low, except in its first low cycle, in which a ready registered from it may still be high, as in the read path's intake, and that jobs in flight still finish. ``reset`` resets the unit 12 times while it reads, sends or holds completions, and offers a descriptor from the last reset cycle on. ``throughput`` and ``throughput2`` send 24 codewords of a Z = 256, ``kb`` = 140 profile, or of two such profiles in turn, at a read latency of 200 cycles without backpressure, and fail above 211 cycles per codeword after the first four. The testbench counts five events at the ports and fails the test meant to reach each when it does not: a column that straddles two beats and a payload column of degree above 4 (``random``), a codeword dropped on a read error (``read_errors``), a codeword fully read while the one before is still being sent, which holds both slots, and a request held by backpressure (``backpressure``). A test named in ``dv/enc/known_failing.txt`` is reported apart
 
 Coverage
 --------
@@ -579,6 +582,26 @@ last column names some of them.
      - Stripe rebuild
      - A member fails, the second failure of the stripe
      - Top-level ``stripe_two_fail``, stripe unit ``two_fail``
+   * - ``ks_enc_gear.straddle_c``
+     - Encoder
+     - A block column straddles two payload beats
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_acc.multi_group_c``
+     - Encoder
+     - A payload column of more than four circulants takes more than one accumulator cycle
+     - Encoder unit ``random``, ``read_errors``
+   * - ``ks_enc.read_error_c``
+     - Encoder
+     - A codeword whose read failed is dropped and completes READ_ERROR
+     - Encoder unit ``read_errors``
+   * - ``ks_enc.slots_full_c``
+     - Encoder
+     - Both codeword slots are owned
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc.request_held_c``
+     - Encoder
+     - A program request is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
