@@ -247,6 +247,7 @@ package ks_ref_pkg;
   longint unsigned stat_lookups;
   longint unsigned stat_hits_min;
   longint unsigned stat_hits_max;
+  longint unsigned stat_prog_cpl[4];
 
   // Per-die recovery spans seen through the requests
   longint unsigned recovery_from[int][$];
@@ -283,6 +284,7 @@ package ks_ref_pkg;
   function automatic void clear_stats();
     foreach (stat_cpl[i]) stat_cpl[i] = 0;
     foreach (stat_step[i]) stat_step[i] = 0;
+    foreach (stat_prog_cpl[i]) stat_prog_cpl[i] = 0;
     stat_reads = 0;
     stat_soft_reads = 0;
     stat_hard_iter = 0;

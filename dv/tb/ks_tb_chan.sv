@@ -13,7 +13,14 @@ module ks_tb_chan
     input  logic        fd_tready_i,
     output beat_t       fd_tdata_o,
     output logic        fd_tlast_o,
-    output flash_user_t fd_tuser_o
+    output flash_user_t fd_tuser_o,
+    input  logic        preq_valid_i,
+    output logic        preq_ready_o,
+    input  prog_req_t   preq_i,
+    input  logic        pd_tvalid_i,
+    output logic        pd_tready_o,
+    input  beat_t       pd_tdata_i,
+    input  logic        pd_tlast_i
 );
 
   typedef struct {
@@ -50,9 +57,26 @@ module ks_tb_chan
   longint unsigned reads_issued = 0;
   longint unsigned beats_sent = 0;
 
+  // Program side: settings, requests waiting for their plane, the plane being taken
+  int unsigned preq_ready_percent = 80;
+  int unsigned pd_ready_percent = 85;
+  bit stall_programs = 0;
+  int prog_bucket = 0;
+  prog_req_t prog_waiting[$];
+  beat_t prog_plane[$];
+  bit prog_plane_bad = 0;
+  longint unsigned programs_stored = 0;
+  longint unsigned prog_beats = 0;
+  logic preq_stalled;
+  prog_req_t preq_held;
+  logic pd_stalled;
+  logic [BeatW:0] pd_held;
+
   initial begin
     string digest_name;
     freq_ready_o = 0;
+    preq_ready_o = 0;
+    pd_tready_o  = 0;
     fd_tvalid_o  = 0;
     fd_tdata_o   = '0;
     fd_tlast_o   = 0;
@@ -421,6 +445,74 @@ module ks_tb_chan
       end
 
       freq_ready_o <= !stall_requests && ($urandom_range(99) < req_ready_percent);
+    end
+  end
+
+  // Store a whole plane in the die model at the address of its request
+  function automatic void store_plane();
+    prog_req_t req;
+    req = prog_waiting.pop_front();
+    if (prog_plane.size() != int'(req.plane_beats)) begin
+      ks_tb_pkg::fail($sformatf("chan: program tag 0x%04x plane of %0d beats, plane_beats %0d",
+                                req.tag, prog_plane.size(), req.plane_beats));
+    end else if (!prog_plane_bad) begin
+      ks_nand_pkg::unforce_plane(req.die, req.row, req.cw_index, req.page_type);
+      ks_nand_pkg::program_page(req.die, req.row, req.cw_index, req.page_type, prog_plane,
+                                prog_bucket);
+      programs_stored++;
+    end
+    prog_plane.delete();
+    prog_plane_bad = 0;
+  endfunction
+
+  // Program requests and planes
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      // Drop requests and planes not taken whole
+      prog_waiting.delete();
+      prog_plane.delete();
+      prog_plane_bad = 0;
+      preq_ready_o <= 0;
+      pd_tready_o  <= 0;
+      preq_stalled <= 0;
+      pd_stalled   <= 0;
+    end else begin
+      // Check stalled transfers hold
+      if (preq_stalled && (!preq_valid_i || preq_i !== preq_held)) begin
+        ks_tb_pkg::fail("chan: program request changed or dropped while stalled");
+      end
+      if (pd_stalled && (!pd_tvalid_i || {pd_tlast_i, pd_tdata_i} !== pd_held)) begin
+        ks_tb_pkg::fail("chan: program data changed or dropped while stalled");
+      end
+      preq_stalled <= preq_valid_i && !preq_ready_o;
+      pd_stalled <= pd_tvalid_i && !pd_tready_o;
+      preq_held <= preq_i;
+      pd_held <= {pd_tlast_i, pd_tdata_i};
+
+      // Take a request before a beat of the same cycle, which may be its plane's first
+      if (preq_valid_i && preq_ready_o) prog_waiting.push_back(preq_i);
+      if (pd_tvalid_i && pd_tready_o) begin
+        prog_beats++;
+        if (prog_plane.size() == 0 && prog_waiting.size() == 0) begin
+          ks_tb_pkg::fail("chan: program plane beat taken before its request");
+          prog_plane_bad = 1;
+        end
+        prog_plane.push_back(pd_tdata_i);
+        if (prog_waiting.size() > 0 && !pd_tlast_i &&
+            prog_plane.size() == int'(prog_waiting[0].plane_beats)) begin
+          ks_tb_pkg::fail($sformatf(
+                          "chan: program tag 0x%04x plane has no tlast on beat %0d of %0d",
+                          prog_waiting[0].tag, prog_plane.size() - 1, prog_waiting[0].plane_beats));
+          prog_plane_bad = 1;
+        end
+        if (pd_tlast_i) begin
+          if (prog_waiting.size() > 0) store_plane();
+          else prog_plane.delete();
+        end
+      end
+
+      preq_ready_o <= !stall_programs && ($urandom_range(99) < preq_ready_percent);
+      pd_tready_o  <= !stall_programs && ($urandom_range(99) < pd_ready_percent);
     end
   end
 

@@ -11,7 +11,8 @@ package ks_tb_pkg;
   typedef enum int {
     StreamJob = 1,
     StreamRead = 2,
-    StreamInject = 3
+    StreamInject = 3,
+    StreamProgram = 4
   } stream_e;
 
   // Fold the test seed, a stream kind and up to six fields into one seed
