@@ -177,6 +177,10 @@ class rec_tests extends top_tests;
     reg_expect(AddrStatSoftCorr, 32'(stat_soft_corr), '1, "STAT_SOFT_CORR");
     reg_expect(AddrStatRebuilds, 32'h0, '1, "STAT_REBUILDS");
     reg_expect(AddrStatTimeouts, 32'(stat_timeouts), '1, "STAT_TIMEOUTS");
+    for (int s = 0; s < 3; s++) begin
+      reg_expect(AddrStatProgCplBase + 12'(4 * s), 32'(stat_prog_cpl[s]), '1, $sformatf(
+                 "STAT_PROG_CPL %0d", s));
+    end
     begin
       logic [31:0] hits;
       logic [31:0] misses;

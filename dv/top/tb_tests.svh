@@ -79,10 +79,10 @@ class top_tests extends top_env;
 
     // Identification and capabilities
     reg_expect(RegId, 32'h4B53_4C44, '1, "ID");
-    reg_expect(RegVersion, 32'h0001_0000, '1, "VERSION");
+    reg_expect(RegVersion, 32'h0001_0001, '1, "VERSION");
     reg_expect(RegCap0, {16'(SoftLanes), 4'(NumHardDec), 3'b0, 9'(BuildMaxZ)}, '1, "CAP0");
     reg_expect(RegCap1, {6'b0, 10'(NumSlots), 4'(MemberCtx / 4), 2'b0, 10'(HostCtx)}, '1, "CAP1");
-    reg_expect(RegCap2, {11'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");
+    reg_expect(RegCap2, {7'b0, 1'b1, 3'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");
 
     // Reset values
     reg_expect(RegControl, 32'h1, '1, "CONTROL");
@@ -95,6 +95,7 @@ class top_tests extends top_env;
     reg_expect(RegProfEntry, 32'h0, '1, "PROF_ENTRY");
     reg_expect(RegProfStatus, 32'h0, '1, "PROF_STATUS");
     reg_expect(RegProfValid, 32'h0, '1, "PROF_VALID");
+    reg_expect(AddrProfEncodable, 32'h0, '1, "PROF_ENCODABLE");
     reg_expect(RegLlrAddr, 32'h0, '1, "LLR_ADDR");
     reg_expect(RegHardCtrl, 32'h10, '1, "HARD_CTRL");
     reg_expect(RegHardThresh0, 32'h8765_4322, '1, "HARD_THRESH0");
@@ -187,7 +188,7 @@ class top_tests extends top_env;
     // Read-only registers refuse writes
     note("regs: read-only registers");
     begin
-      logic [ApbAddrW-1:0] ro[10] = '{
+      logic [ApbAddrW-1:0] ro[11] = '{
           RegId,
           RegVersion,
           RegCap0,
@@ -197,6 +198,7 @@ class top_tests extends top_env;
           RegSlotStatus,
           RegProfStatus,
           RegProfValid,
+          AddrProfEncodable,
           RegErrlogStatus
       };
       foreach (ro[i]) begin
@@ -210,10 +212,10 @@ class top_tests extends top_env;
     // Unmapped and not-built addresses refuse both directions
     note("regs: unmapped addresses");
     begin
-      logic [ApbAddrW-1:0] um[14] = '{
+      logic [ApbAddrW-1:0] um[15] = '{
           12'h028,
           12'h03C,
-          12'h054,
+          12'h058,
           12'h068,
           12'h0CC,
           12'h09C,
@@ -224,6 +226,7 @@ class top_tests extends top_env;
           12'h1FC,
           12'h208,
           12'h318,
+          12'h37C,
           12'hFFC
       };
       foreach (um[i]) begin
@@ -1763,9 +1766,10 @@ class top_tests extends top_env;
     if (addr >= AddrStatCplBase && addr < AddrStatCplBase + 12'h018) return MapReadOnly;
     if (addr >= AddrStatStepBase && addr < AddrStatStepBase + 12'h01C) return MapReadOnly;
     if (addr >= AddrStatReads && addr <= AddrStatTimeouts) return MapReadOnly;
+    if (addr >= AddrStatProgCplBase && addr < AddrStatProgCplBase + 12'h00C) return MapReadOnly;
     case (addr)
       AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus, AddrProfStatus,
-          AddrProfValid, AddrTrackerStatus, AddrErrlogData, AddrErrlogStatus:
+          AddrProfValid, AddrProfEncodable, AddrTrackerStatus, AddrErrlogData, AddrErrlogStatus:
       return MapReadOnly;
       AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0, AddrHardThresh1,
           AddrSoftCtrl, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrReadBudget,

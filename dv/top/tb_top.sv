@@ -13,6 +13,7 @@ module tb_top;
   import ks_tb_pkg::*;
   import ks_ref_code_pkg::*;
   import ks_ref_pkg::*;
+  import ks_ref_prog_pkg::*;
 
 `ifdef KS_GATE
   localparam string BuildName = "gate";
@@ -116,6 +117,27 @@ module tb_top;
   logic fd_tlast;
   flash_user_t fd_tuser;
   logic irq;
+  logic pdesc_valid, pdesc_ready;
+  prog_desc_t pdesc;
+  logic pcpl_valid, pcpl_ready;
+  prog_cpl_t pcpl;
+  logic [AxiIdW-1:0] arid;
+  logic [AddrW-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid, arready;
+  logic [AxiIdW-1:0] rid;
+  logic [BeatW-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast, rvalid, rready;
+  logic preq_valid, preq_ready;
+  prog_req_t preq;
+  logic pd_tvalid, pd_tready;
+  beat_t pd_tdata;
+  logic pd_tlast;
 
   // Generate the clock
   initial clk = 0;
@@ -169,8 +191,50 @@ module tb_top;
       .fd_tdata_i  (fd_tdata),
       .fd_tlast_i  (fd_tlast),
       .fd_tuser_i  (fd_tuser),
+`ifndef KS_GATE
+      .pdesc_valid_i(pdesc_valid),
+      .pdesc_ready_o(pdesc_ready),
+      .pdesc_i      (pdesc),
+      .pcpl_valid_o (pcpl_valid),
+      .pcpl_ready_i (pcpl_ready),
+      .pcpl_o       (pcpl),
+      .arid_o       (arid),
+      .araddr_o     (araddr),
+      .arlen_o      (arlen),
+      .arsize_o     (arsize),
+      .arburst_o    (arburst),
+      .arcache_o    (arcache),
+      .arprot_o     (arprot),
+      .arvalid_o    (arvalid),
+      .arready_i    (arready),
+      .rid_i        (rid),
+      .rdata_i      (rdata),
+      .rresp_i      (rresp),
+      .rlast_i      (rlast),
+      .rvalid_i     (rvalid),
+      .rready_o     (rready),
+      .preq_valid_o (preq_valid),
+      .preq_ready_i (preq_ready),
+      .preq_o       (preq),
+      .pd_tvalid_o  (pd_tvalid),
+      .pd_tready_i  (pd_tready),
+      .pd_tdata_o   (pd_tdata),
+      .pd_tlast_o   (pd_tlast),
+`endif
       .irq_o       (irq)
   );
+
+  // The gate-level wrapper has no program path, so its ports are held idle here
+`ifdef KS_GATE
+  assign pdesc_ready = 1'b0;
+  assign pcpl_valid = 1'b0;
+  assign pcpl = '0;
+  assign {arid, araddr, arlen, arsize, arburst, arcache, arprot, arvalid} = '0;
+  assign rready = 1'b0;
+  assign preq_valid = 1'b0;
+  assign preq = '0;
+  assign {pd_tvalid, pd_tdata, pd_tlast} = '0;
+`endif
 
   ks_tb_apb u_apb (
       .clk_i    (clk),
@@ -203,6 +267,22 @@ module tb_top;
       .cpl_i      (cpl)
   );
 
+  ks_tb_pdesc u_pdesc (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .pdesc_valid_o(pdesc_valid),
+      .pdesc_ready_i(pdesc_ready),
+      .pdesc_o      (pdesc)
+  );
+
+  ks_tb_pcpl u_pcpl (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .pcpl_valid_i(pcpl_valid),
+      .pcpl_ready_o(pcpl_ready),
+      .pcpl_i      (pcpl)
+  );
+
   ks_tb_axi_mem u_mem (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -223,7 +303,22 @@ module tb_top;
       .bid_o    (bid),
       .bresp_o  (bresp),
       .bvalid_o (bvalid),
-      .bready_i (bready)
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arcache_i(arcache),
+      .arprot_i (arprot),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
   );
 
   ks_tb_chan u_chan (
@@ -236,7 +331,14 @@ module tb_top;
       .fd_tready_i (fd_tready),
       .fd_tdata_o  (fd_tdata),
       .fd_tlast_o  (fd_tlast),
-      .fd_tuser_o  (fd_tuser)
+      .fd_tuser_o  (fd_tuser),
+      .preq_valid_i(preq_valid),
+      .preq_ready_o(preq_ready),
+      .preq_i      (preq),
+      .pd_tvalid_i (pd_tvalid),
+      .pd_tready_o (pd_tready),
+      .pd_tdata_i  (pd_tdata),
+      .pd_tlast_i  (pd_tlast)
   );
 
   // Feed handshakes to the reference model
@@ -244,17 +346,26 @@ module tb_top;
     if (rst_n) begin
       if (desc_valid && desc_ready) on_desc(desc);
       if (cpl_valid && cpl_ready) on_cpl(cpl);
+      if (pdesc_valid && pdesc_ready) ks_ref_prog_pkg::on_pdesc(pdesc);
+      if (pcpl_valid && pcpl_ready) ks_ref_prog_pkg::on_pcpl(pcpl);
+      if (preq_valid && preq_ready) ks_ref_prog_pkg::on_preq(preq);
+      if (pd_tvalid && pd_tready) ks_ref_prog_pkg::on_pd_beat(pd_tdata, pd_tlast);
     end
   end
 
-  // Tell the model about every reset
-  always @(negedge rst_n) on_reset();
+  // Tell the models about every reset
+  always @(negedge rst_n) begin
+    on_reset();
+    ks_ref_prog_pkg::prog_reset();
+  end
 
   longint unsigned reset_release_cycle = 0;
   always @(posedge rst_n) reset_release_cycle = cycle;
 
-  // Check ports stay quiet in reset and until the synchronizer releases
+  // Check ports stay quiet in reset and until the synchronizer releases. The program tests also
+  // check that rready stays high out of reset.
   int unsigned cycles_out_of_reset = 0;
+  bit check_rready = 0;
   always @(posedge clk) begin
     if (!rst_n) cycles_out_of_reset <= 0;
     else if (cycles_out_of_reset < 1000) cycles_out_of_reset <= cycles_out_of_reset + 1;
@@ -276,7 +387,31 @@ module tb_top;
              pready
              ));
       end
+      if (pdesc_ready !== 1'b0 || pcpl_valid !== 1'b0 || arvalid !== 1'b0 || rready !== 1'b0 ||
+          preq_valid !== 1'b0 || pd_tvalid !== 1'b0) begin
+        fail($sformatf(
+             "reset: program port active in reset (pdesc_ready %b pcpl_valid %b arvalid %b rready %b preq_valid %b pd_tvalid %b)",
+             pdesc_ready,
+             pcpl_valid,
+             arvalid,
+             rready,
+             preq_valid,
+             pd_tvalid
+             ));
+      end
     end else begin
+      if ($isunknown({pdesc_ready, pcpl_valid, arvalid, rready, preq_valid, pd_tvalid})) begin
+        fail("ports: unknown value on a program handshake output");
+      end
+      if (check_rready && cycles_out_of_reset >= 4 && rready !== 1'b1) begin
+        fail("axi: rready low while the block is out of reset");
+      end
+      if (pcpl_valid && $isunknown(pcpl)) fail("pcpl: unknown completion bits");
+      if (preq_valid && $isunknown(preq)) fail("preq: unknown request bits");
+      if (pd_tvalid && $isunknown({pd_tdata, pd_tlast})) fail("pd: unknown program data bits");
+      if (arvalid && $isunknown({arid, araddr, arlen, arsize, arburst, arcache, arprot})) begin
+        fail("axi: unknown read address bits");
+      end
       if ($isunknown(
               {desc_ready, fd_tready, cpl_valid, freq_valid, awvalid, wvalid, bready, irq}
           )) begin
@@ -738,6 +873,16 @@ module tb_top;
       drain_log_all();
       check_log();
       check_all_done();
+      ks_ref_prog_pkg::prog_check_done();
+      if (ks_ref_prog_pkg::prog_accepted > 0) begin
+        $display(
+            "summary: %0d program completions (OK %0d, DESC_ERROR %0d, READ_ERROR %0d), %0d requests, %0d planes, %0d read bursts, %0d R beats",
+            ks_ref_prog_pkg::prog_completions, ks_ref_prog_pkg::prog_status_count[ProgOk],
+            ks_ref_prog_pkg::prog_status_count[ProgDescError],
+            ks_ref_prog_pkg::prog_status_count[ProgReadError], ks_ref_prog_pkg::prog_requests,
+            ks_ref_prog_pkg::prog_planes, ks_ref_prog_pkg::prog_bursts,
+            ks_ref_prog_pkg::prog_r_beats);
+      end
       $display(
           "summary: %0d completions (OK %0d, ERASED %0d, UNCORRECTABLE %0d, DESC_ERROR %0d, FLASH_ERROR %0d, WRITE_ERROR %0d), %0d decodes, average iterations %0.2f",
           completions, status_count[0], status_count[1], status_count[2], status_count[3],
@@ -784,6 +929,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_rec_tests.svh"
   `include "tb_stripe_tests.svh"
+  `include "tb_prog_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -889,6 +1035,27 @@ module tb_top;
   `KS_STRIPE_TEST(stripe_verdicts)
 
   `undef KS_STRIPE_TEST
+
+  `define KS_PROG_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_known = 1; \
+      prog_tests::test_``name(); \
+      test_done = 1; \
+    end \
+  end
+
+  `KS_PROG_TEST(program_readback)
+  `KS_PROG_TEST(program_interleave)
+  `KS_PROG_TEST(program_read_error)
+  `KS_PROG_TEST(program_desc_error)
+  `KS_PROG_TEST(program_profile_open)
+  `KS_PROG_TEST(program_reset)
+  `KS_PROG_TEST(program_throughput)
+  `KS_PROG_TEST(program_boundary)
+
+  `undef KS_PROG_TEST
 
   initial begin
     int unsigned seed;
