@@ -70,12 +70,19 @@ tests=(
   "stripe_stop_slot 171"
   "stripe_late_place 172"
   "stripe_verdicts 175"
+  "program_readback 180"
+  "program_interleave 181"
+  "program_read_error 182"
+  "program_desc_error 183"
+  "program_profile_open 184"
+  "program_reset 185"
+  "program_boundary 187"
 )
 
 case $build in
   ent)
     define=""
-    tests+=("throughput 131" "soft_rate 149")
+    tests+=("throughput 131" "soft_rate 149" "program_throughput 186")
     ;;
   cli) define="+define+KS_CLIENT" ;;
   *)
