@@ -4,8 +4,9 @@ Design review
 The plan of the block was reviewed before design work started, by reviewers
 who had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show with a failing case. A second
-reading of the plan added cases 14 to 16. The table gives each case, its
-severity, what the design does about it and the test or run that covers it.
+reading of the plan added cases 14 to 16, and the review of the program path
+added cases E1 to E4. The table gives each case, its severity, what the design
+does about it and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -96,3 +97,23 @@ severity, what the design does about it and the test or run that covers it.
      - medium
      - Each strobe beat is compared with the pending write-backs. The input stalls on a bank conflict and until the write-back lands on a match of slot and row.
      - Staging ``conflict`` and ``soft``, top-level ``soft_interleave``
+   * - E1
+     - A data part ends on a beat boundary (Z = 144, ``kb`` = 130, 2,336 bytes in exactly 73 beats) or is empty (Z = 32, ``kb`` = 1, ``mb`` = 3). Only 73 beats are fetched, so the CRC and the tail of the last column sit in a beat that never comes. Encoding waits forever, every later program completion waits behind it and the profile use is never released.
+     - high
+     - The encoder fetches ceil((K / 8 - 4) / 32) beats and makes the payload's last beat itself when the data part does not reach it. An empty data part issues no read and is encoded as an all-zero payload, whose CRC-32 is 0.
+     - Top-level ``program_boundary`` (both profiles, each followed by more program jobs and an OPEN of the profile)
+   * - E2
+     - A program request leaves as soon as encoding starts. A later beat of the codeword returns SLVERR, nothing of the codeword is sent, and the channel sequencer pairs request n with plane n + 1, so every later codeword lands in the wrong row.
+     - medium
+     - A request leaves only once its codeword is complete and every R beat of it returned OKAY.
+     - Top-level ``program_read_error`` (no request for a failed codeword, and every later program read back from its own address)
+   * - E3
+     - With one column-map copy, alternating two Z = 256 profiles refetches up to 152 map beats for every job, about 300 cycles a codeword against 211.
+     - medium
+     - Two map copies tagged with profile and generation, fetched when a job arrives. The shifts a and b and the row r travel with each job.
+     - Top-level ``program_interleave`` (two profiles in turn) and ``program_throughput`` (also on two profiles in turn)
+   * - E4
+     - The AXI read budget of the plan was given as 66 % at the plan rate, where 140 beats in about 160 cycles are 88 %. The program data stream runs at 95 %, so it has little slack for backpressure.
+     - low
+     - The budget rows were corrected, a row for the program data stream was added, and the input FIFO holds at least 180 beats.
+     - Top-level ``program_throughput`` at a read latency of 200 cycles

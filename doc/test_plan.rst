@@ -63,6 +63,10 @@ and the fields below.
    * - Injected beat
      - Tag, plane and the number of the beat among those the test injects
      - The data of a beat that a test injects with no read behind it
+   * - Program
+     - Tag and number of the program job the test queues
+     - Die, codeword index, page type, source position and the data part,
+       which fills every byte of its last beat
 
 A host read takes its job's tag and the job's own read number (0 for the first
 read). A stripe member read takes the tag of the stripe's job and the number of
@@ -102,6 +106,44 @@ data whose CRC does not match, and that no more than ``RECOVERY_PER_DIE`` host
 contexts of one die are in recovery at once. A job counts as in recovery from
 its second read request to the end of its last read, which is never longer than
 the block holds it, so the check cannot fail a correct design.
+
+The program path has its own models. The program descriptor driver and the
+program completion monitor work like their read-path counterparts, with
+random gaps and backpressure. The AXI slave memory answers read bursts from
+the same buffer memory as the writes, in order, after a latency drawn from a
+range that a test sets (200 cycles fixed for ``program_throughput``), with
+random or fixed gaps between R beats, and with SLVERR or DECERR on the beats
+that a test names by address. It checks every AR (``arid`` 0, ``arsize`` 5,
+INCR, ``arcache`` 0011, ``arprot`` 0, at most 16 beats, no 4 KiB crossing,
+32-byte aligned) and drops every burst in flight at a reset. Bytes that the
+test never wrote read as a hash of their address, so the bytes of a last
+beat past the data part carry garbage that the encoder must ignore. The
+channel model takes program requests and plane beats with random
+backpressure, pairs the n-th request with the n-th plane, checks the plane
+length against ``plane_beats``, ``pd_tlast_o`` on the last beat only and no
+plane beat ahead of its request, and stores the plane in the die model at the
+request's die, row, codeword index and page type, where a later read finds it
+through the threshold-voltage model. At a reset it drops every request and
+plane it has not taken whole.
+
+The program scoreboard (``dv/ref/ks_ref_prog_pkg.sv``) decides each
+descriptor's outcome when it is taken, checking the causes in the order of the
+specification, and encodes the data part that the test placed at ``src`` with
+the reference encoder. It checks that read bursts continue the data part of
+the oldest job still to be read in descriptor order, that each program
+request is the next job in descriptor order whose R beats have all returned
+with no error response, with every field as given, that each plane matches
+its request's reference codeword bit for bit, bits from N up included, and
+that completions leave in descriptor order with the expected status and CRC,
+after the plane's last beat for OK and after the last R beat for
+READ_ERROR. Each DESC_ERROR and READ_ERROR completion adds its expected log
+entry (``ErrDescriptor`` with bit 19 and the cause, ``ErrProgRead`` with the
+response of the first failing beat), and each completion its count in
+``STAT_PROG_CPL``. At the end of every test each program job must have
+completed exactly once. The program tests also check that ``rready_o`` is
+high from the fourth cycle after each reset. A programmed page is read back
+with a read descriptor that names its die, row, codeword index and page type,
+and the read-path scoreboard then expects the reference codeword.
 
 ``dv/top/run.sh BUILD_DIR ent|cli`` runs them. Each test runs on both builds
 unless noted.
@@ -189,6 +231,22 @@ unless noted.
      - Enterprise build only: share of cycles in which a soft-plane beat offered to the block is taken, with hard traffic running. Hard jobs are kept in flight for as long as a soft read waits or streams at the channel, because the first hard jobs end before recovery reaches the soft reads. Fails below 0.9, or when fewer than half of the offered soft-plane beats have a hard read sending beats beside them. In ``make test`` on 0c73486 it measured 0.941 (9,120 soft-plane beats taken in 9,687 offered cycles, with a hard read sending beats in 0.888 of them)
    * - ``rec_stats``
      - Every statistics counter against the model's counts after a mix of first-read, retry, valley and soft successes, flash errors and timeouts, then ``STAT_CLEAR`` and counting again. Tracker hits must lie between the lookups that surely hit and those that may have hit, and hits plus misses must equal the lookups
+   * - ``program_readback``
+     - Random data parts programmed on four lifting factors (Z = 256, 32, 48 and 144, or 128, 32, 48 and 96 in the client build) with backpressure on every program stream and random R latency and gaps. Every programmed page is read back through the read path, the first half while the second half is programmed, and must complete OK with the reference payload and its CRC
+   * - ``program_interleave``
+     - Z = 32 programs between Z = 256 programs of two profiles in turn (Z = 128 and a Z = 64 profile in the client build), beside plain reads and reads that need retry, valley search and soft decode. Every program must complete OK and read back OK, and at least four of the recovery reads must succeed after escalation
+   * - ``program_read_error``
+     - SLVERR and DECERR on the first, middle and last beat of a data part, on both a Z = 32 profile and the largest profile, and one codeword with two failing beats. A tenth of the other beats answer EXOKAY. Each failed codeword completes READ_ERROR with ``ErrProgRead`` and sends nothing, and every good program after it is read back OK, which shows that its plane landed at its own request's address
+   * - ``program_desc_error``
+     - Every DESC_ERROR cause with its ``ErrDescriptor`` entry: die (client build only, because the 7-bit die field cannot reach 128), source alignment, a profile never loaded, a profile open for loading and a valid profile that is not encodable, each also paired with a later cause that must not be the one reported. They queue behind three large jobs held at the channel, and no completion may leave until those complete
+   * - ``program_profile_open``
+     - OPENs refused with PSLVERR and ``ErrProfileBusy`` while program jobs hold their profiles, nothing changed by them, then an OPEN accepted after the jobs complete. ``PROF_ENCODABLE`` is checked after reset, each load, an OPEN and an ABORT. Programs on the reloaded profile use its new matrix and read back OK, and a program on the aborted profile ends DESC_ERROR
+   * - ``program_reset``
+     - Reset with reads, read bursts and program requests in flight, in the second round also with a plane part sent. A program descriptor, a read descriptor and an APB access are presented in the first cycle after reset. Both descriptors end DESC_ERROR, because reset cleared the profiles, and programs and reads after the reset are checked as usual and read back
+   * - ``program_throughput``
+     - Enterprise build only: cycles per codeword on the Z = 256, ``kb`` = 140, ``mb`` = 12 profile of degree-4 payload columns, with a read latency of exactly 200 cycles, no R gaps, no backpressure and 48 descriptors queued, measured between plane ends after the first eight codewords. It runs on one profile and on two such profiles in turn, prints both figures and fails above 211 cycles
+   * - ``program_boundary``
+     - Data parts that end on a beat boundary (Z = 144, ``kb`` = 130, enterprise build only, and Z = 96, ``kb`` = 11), an empty data part (Z = 32, ``kb`` = 1, ``mb`` = 3) and a CRC that crosses a beat boundary (Z = 48), each followed by more program jobs and an OPEN of its profile that must be accepted. Every page is read back OK with ``ERASED_THRESH`` lowered, because the all-zero codeword of the empty data part is N zeros
    * - ``stripe_one``, ``stripe_wide``, ``stripe_two_fail``, ``stripe_own_die``, ``stripe_member_rec``, ``stripe_queue``, ``stripe_reload``, ``stripe_reset``, ``stripe_mix``, ``stripe_member_crc``, ``stripe_fairness``
      - Stripe rebuild (``dv/top/tb_stripe_tests.svh``): odd and even widths, 31 and 32 members taking turns through the member contexts, a second failing member, the job's own read failing at the flash, a member that needs recovery, stripe jobs queued, a reload refused while stopped members hold the profile, reset while members read, stripes in random traffic, a member payload whose CRC fails, and ``RECOVERY_PER_DIE`` = 1 with a member on a full die
    * - ``stripe_stop_slot``

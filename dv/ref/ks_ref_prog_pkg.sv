@@ -124,8 +124,8 @@ package ks_ref_prog_pkg;
       data[i] = value;
     end
     if (missing > 0) begin
-      fail($sformatf("test: program tag 0x%04x has %0d data bytes never written", j.desc.tag,
-                     missing));
+      fail($sformatf(
+           "test: program tag 0x%04x has %0d data bytes never written", j.desc.tag, missing));
     end
     ref_frame_payload(j.profile, data, payload);
     for (int i = 0; i < 4; i++) j.crc[8*i+:8] = payload[payload.size()-4+i];
@@ -165,8 +165,9 @@ package ks_ref_prog_pkg;
     longint unsigned want;
     prog_bursts++;
     if (fetch_order.size() == 0) begin
-      fail($sformatf("axi: read burst at 0x%0x of %0d beats with no program data left to read",
-                     addr, len + 1));
+      fail($sformatf(
+           "axi: read burst at 0x%0x of %0d beats with no program data left to read", addr, len + 1
+           ));
       return;
     end
     j = fetch_order[0];
@@ -239,8 +240,12 @@ package ks_ref_prog_pkg;
     end
     j = unsent.pop_front();
     if (j.beats_back < j.fetch_beats) begin
-      fail($sformatf("preq: request for tag 0x%04x after %0d of its %0d R beats", j.desc.tag,
-                     j.beats_back, j.fetch_beats));
+      fail($sformatf(
+           "preq: request for tag 0x%04x after %0d of its %0d R beats",
+           j.desc.tag,
+           j.beats_back,
+           j.fetch_beats
+           ));
     end
     if (r.tag != j.desc.tag || r.die != j.desc.die || r.row != j.desc.row ||
         r.cw_index != j.desc.cw_index || r.page_type != j.desc.page_type ||
@@ -274,8 +279,12 @@ package ks_ref_prog_pkg;
     end
     j = plane_order.pop_front();
     if (plane_beats.size() != j.plane.size()) begin
-      fail($sformatf("pd: program tag 0x%04x plane of %0d beats, expected %0d", j.desc.tag,
-                     plane_beats.size(), j.plane.size()));
+      fail($sformatf(
+           "pd: program tag 0x%04x plane of %0d beats, expected %0d",
+           j.desc.tag,
+           plane_beats.size(),
+           j.plane.size()
+           ));
     end
     bad = 0;
     foreach (plane_beats[b]) begin
@@ -310,7 +319,7 @@ package ks_ref_prog_pkg;
 
   // Completions leave in descriptor order, whatever their status
   function automatic void on_pcpl(prog_cpl_t c);
-    prog_job j;
+    prog_job   j;
     prog_cpl_t want;
     prog_completions++;
     ks_ref_pkg::stat_prog_cpl[c.status]++;
@@ -320,8 +329,13 @@ package ks_ref_prog_pkg;
     end
     j = cpl_order.pop_front();
     if (c.tag != j.desc.tag) begin
-      fail($sformatf("pcpl: completion %s, next in descriptor order is tag 0x%04x",
-                     prog_cpl_text(c), j.desc.tag));
+      fail($sformatf(
+           "pcpl: completion %s, next in descriptor order is tag 0x%04x",
+           prog_cpl_text(
+               c
+           ),
+           j.desc.tag
+           ));
     end
     want = '0;
     want.tag = j.desc.tag;
@@ -332,20 +346,23 @@ package ks_ref_prog_pkg;
       want.status = ProgReadError;
       ks_ref_pkg::expect_log(ErrProgRead, {6'b0, j.fail_resp, j.desc.tag});
       if (j.beats_back < j.fetch_beats) begin
-        fail($sformatf("pcpl: READ_ERROR for tag 0x%04x after %0d of its %0d R beats",
-                       j.desc.tag, j.beats_back, j.fetch_beats));
+        fail($sformatf(
+             "pcpl: READ_ERROR for tag 0x%04x after %0d of its %0d R beats",
+             j.desc.tag,
+             j.beats_back,
+             j.fetch_beats
+             ));
       end
     end else begin
       want.status = ProgOk;
       want.crc = j.crc;
       if (!j.sent) begin
-        fail($sformatf("pcpl: tag 0x%04x completed before the last beat of its plane",
-                       j.desc.tag));
+        fail($sformatf("pcpl: tag 0x%04x completed before the last beat of its plane", j.desc.tag));
       end
     end
     if (c !== want) begin
-      fail($sformatf("pcpl: mismatch\n  seen     %s\n  expected %s", prog_cpl_text(c),
-                     prog_cpl_text(want)));
+      fail($sformatf(
+           "pcpl: mismatch\n  seen     %s\n  expected %s", prog_cpl_text(c), prog_cpl_text(want)));
     end
     j.completed = 1;
     j.cpl = c;
@@ -380,8 +397,8 @@ package ks_ref_prog_pkg;
         fail($sformatf("end: program tag 0x%04x never completed", t));
       end
     end
-    if (plane_beats.size() != 0) fail($sformatf("end: %0d program beats of an unfinished plane",
-                                                plane_beats.size()));
+    if (plane_beats.size() != 0)
+      fail($sformatf("end: %0d program beats of an unfinished plane", plane_beats.size()));
     if (burst_job.size() != 0) fail($sformatf("end: %0d read bursts still open", burst_job.size()));
   endfunction
 

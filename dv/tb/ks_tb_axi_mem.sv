@@ -200,8 +200,8 @@ module ks_tb_axi_mem
       ks_tb_pkg::fail($sformatf("axi: arlen %0d longer than 16 beats", arlen_i));
     end
     if ((addr & 64'hFFF) + (longint'(arlen_i) + 1) * BeatBytes > 4096) begin
-      ks_tb_pkg::fail($sformatf("axi: read burst at 0x%0x of %0d beats crosses 4 KiB", addr,
-                                arlen_i + 1));
+      ks_tb_pkg::fail($sformatf(
+                      "axi: read burst at 0x%0x of %0d beats crosses 4 KiB", addr, arlen_i + 1));
     end
   endfunction
 
@@ -413,7 +413,9 @@ module ks_tb_axi_mem
 
       // Offer the next beat of the oldest burst
       if ((!rvalid_o || rready_i) && ar_q.size() > 0 && ar_q[0].due <= ks_tb_pkg::cycle &&
-          r_gap_left == 0 && (r_gap_fixed >= 0 || $urandom_range(99) >= r_gap_percent)) begin
+          r_gap_left == 0 && (r_gap_fixed >= 0 || $urandom_range(
+              99
+          ) >= r_gap_percent)) begin
         longint unsigned addr;
         addr = ar_q[0].addr + longint'(ar_q[0].beat) * BeatBytes;
         rvalid_o <= 1;

@@ -38,9 +38,9 @@ class prog_tests extends rec_tests;
 
   // Fill a data part with random bytes, up to the end of its last beat
   static function prog_desc_t prog_desc(int number, string name, int die);
-    prog_desc_t d;
-    ref_profile p;
-    draw_stream s;
+    prog_desc_t  d;
+    ref_profile  p;
+    draw_stream  s;
     int unsigned beats;
     p = get_profile(name);
     s = new(seed_of(StreamProgram, next_prog_tag, prog_count));
@@ -77,7 +77,7 @@ class prog_tests extends rec_tests;
 
   // Queue a read of a programmed page, expecting the reference codeword of its program
   static function desc_t read_back(int number, prog_desc_t pd);
-    desc_t d;
+    desc_t   d;
     prog_job j;
     j = prog_jobs[int'(pd.tag)];
     d = '0;
@@ -114,8 +114,13 @@ class prog_tests extends rec_tests;
     while (u_pdesc.queued() > 0 || prog_live() > 0) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        fail($sformatf("%s: %0d program descriptors queued and %0d jobs live after %0d cycles",
-                       what, u_pdesc.queued(), prog_live(), limit));
+        fail($sformatf(
+             "%s: %0d program descriptors queued and %0d jobs live after %0d cycles",
+             what,
+             u_pdesc.queued(),
+             prog_live(),
+             limit
+             ));
         break;
       end
     end
@@ -150,16 +155,20 @@ class prog_tests extends rec_tests;
 
   static task check_prog_stats(input string what);
     for (int s = 0; s < 3; s++) begin
-      reg_expect(AddrStatProgCplBase + 12'(4 * s), 32'(stat_prog_cpl[s]), '1,
-                 $sformatf("%s STAT_PROG_CPL %0d", what, s));
+      reg_expect(AddrStatProgCplBase + 12'(4 * s), 32'(stat_prog_cpl[s]), '1, $sformatf(
+                 "%s STAT_PROG_CPL %0d", what, s));
     end
   endtask
 
   static task check_prog_idle(input string what);
     check_idle(what);
     if (u_chan.prog_waiting.size() != 0 || u_chan.prog_plane.size() != 0) begin
-      fail($sformatf("%s: %0d program requests wait at the channel, %0d plane beats held", what,
-                     u_chan.prog_waiting.size(), u_chan.prog_plane.size()));
+      fail($sformatf(
+           "%s: %0d program requests wait at the channel, %0d plane beats held",
+           what,
+           u_chan.prog_waiting.size(),
+           u_chan.prog_plane.size()
+           ));
     end
     if (u_mem.read_outstanding() != 0) begin
       fail($sformatf("%s: %0d read bursts outstanding", what, u_mem.read_outstanding()));
@@ -239,8 +248,19 @@ class prog_tests extends rec_tests;
     for (int i = 0; i < 2; i++) void'(submit_at(1, "z32", 7 + i, DieSoft, new_group(), PageSoft));
 
     // A Z = 32 program between large programs of two profiles in turn
-    order = '{enc_big(), enc_big_b(), enc_big(), "enc_z32", enc_big_b(), enc_big(), enc_big_b(),
-              "enc_z32", "enc_z32", enc_big(), enc_big_b()};
+    order = '{
+        enc_big(),
+        enc_big_b(),
+        enc_big(),
+        "enc_z32",
+        enc_big_b(),
+        enc_big(),
+        enc_big_b(),
+        "enc_z32",
+        "enc_z32",
+        enc_big(),
+        enc_big_b()
+    };
     for (int round = 0; round < 2; round++) begin
       foreach (order[i]) begin
         programs.push_back(prog_submit(number[order[i]], order[i], DieClean));
@@ -256,8 +276,9 @@ class prog_tests extends rec_tests;
     require(count_prog(programs, ProgOk) == programs.size(), "every interleaved program OK");
     require(count_where(from, first_tag(), StatusOk) == programs.size(),
             "every programmed page reads back OK");
-    require(count_step(rec_from, from, StepRetry) + count_step(rec_from, from, StepValley) +
-            count_step(rec_from, from, StepSoftDecode) >= 4, "reads escalated beside the programs");
+    require(count_step(rec_from, from, StepRetry) + count_step(rec_from, from, StepValley
+            ) + count_step(rec_from, from, StepSoftDecode) >= 4,
+            "reads escalated beside the programs");
     check_prog_idle("program_interleave");
   endtask
 
@@ -281,7 +302,7 @@ class prog_tests extends rec_tests;
     for (int p = 0; p < 2; p++) begin
       for (int resp = 0; resp < 2; resp++) begin
         for (int pos = 0; pos < 3; pos++) begin
-          prog_desc_t d;
+          prog_desc_t  d;
           int unsigned beats;
           int unsigned beat;
           beats = ref_fetch_beats(get_profile(names[p]));
@@ -317,8 +338,11 @@ class prog_tests extends rec_tests;
     wait_jobs(300_000, "read back");
     require(count_where(from, first_tag(), StatusOk) == good.size(),
             "every good program reads back OK");
-    note($sformatf("program_read_error: %0d R beats, %0d with an error response",
-                   u_mem.read_beats, u_mem.read_error_beats));
+    note($sformatf(
+         "program_read_error: %0d R beats, %0d with an error response",
+         u_mem.read_beats,
+         u_mem.read_error_beats
+         ));
     u_mem.clear_read_errors();
     u_mem.r_exokay_percent = 0;
     check_prog_idle("program_read_error");
@@ -437,8 +461,8 @@ class prog_tests extends rec_tests;
     on_prof_open(0);
     expect_encodable("PROF_ENCODABLE with profile 0 open");
     foreach (reloaded.entry_row[e]) begin
-      reg_write(RegProfEntry, entry_word(reloaded.entry_row[e], reloaded.entry_col[e],
-                                         reloaded.entry_shift[e]));
+      reg_write(RegProfEntry, entry_word(
+                reloaded.entry_row[e], reloaded.entry_col[e], reloaded.entry_shift[e]));
     end
     reg_write(RegProfCmd, prof_cmd(0, CmdCommit));
     on_prof_commit(0, reloaded);
@@ -517,8 +541,8 @@ class prog_tests extends rec_tests;
         rst_n = 1;
         wait (apb_done > id);
         if (apb_slverr || apb_rdata !== 32'h0001_0001) begin
-          fail($sformatf("reset: first access read VERSION 0x%08x (slverr %0d)", apb_rdata,
-                         apb_slverr));
+          fail($sformatf(
+               "reset: first access read VERSION 0x%08x (slverr %0d)", apb_rdata, apb_slverr));
         end
       end
       u_apb.idle_max = 3;
@@ -534,8 +558,8 @@ class prog_tests extends rec_tests;
       load_enc(3, "enc_z32");
       prog_backpressure();
       for (int i = 0; i < 8; i++) begin
-        programs.push_back(prog_submit(2 + i % 2, i % 2 ? "enc_z32" : enc_big(),
-                                       DiesClean + i % 4));
+        programs.push_back(prog_submit(2 + i % 2, i % 2 ? "enc_z32" : enc_big(), DiesClean + i % 4
+                           ));
         void'(submit(i % 2, i % 2 ? "z32" : big_name, 20 + i, group_die(DiesClean)));
       end
       wait_programs(200_000, "programs after reset");
@@ -575,14 +599,19 @@ class prog_tests extends rec_tests;
       per_cw = 0.0;
       return;
     end
-    span = plane_end_cycles[first+Jobs-1] - plane_end_cycles[first+Warmup-1];
+    span   = plane_end_cycles[first+Jobs-1] - plane_end_cycles[first+Warmup-1];
     per_cw = real'(span) / real'(Jobs - Warmup);
     if (u_mem.shortest_r_latency < 200) begin
-      fail($sformatf("%s: an R beat came %0d cycles after its burst", what,
-                     u_mem.shortest_r_latency));
+      fail($sformatf("%s: an R beat came %0d cycles after its burst", what, u_mem.shortest_r_latency
+           ));
     end
-    note($sformatf("%s: %0.1f cycles per codeword over %0d codewords (limit %0d)", what, per_cw,
-                   Jobs - Warmup, CyclesPerCwMax));
+    note($sformatf(
+         "%s: %0.1f cycles per codeword over %0d codewords (limit %0d)",
+         what,
+         per_cw,
+         Jobs - Warmup,
+         CyclesPerCwMax
+         ));
     if (per_cw > real'(CyclesPerCwMax)) begin
       fail($sformatf("%s: %0.1f cycles per codeword, above %0d", what, per_cw, CyclesPerCwMax));
     end
@@ -635,8 +664,8 @@ class prog_tests extends rec_tests;
       from = first_tag();
       foreach (mine[i]) void'(read_back(int'(mine[i].profile), mine[i]));
       wait_jobs(200_000, {names[k], " read back"});
-      require(count_where(from, first_tag(), StatusOk) == mine.size(),
-              {names[k], " pages read back OK"});
+      require(count_where(from, first_tag(), StatusOk) == mine.size(), {
+              names[k], " pages read back OK"});
       foreach (mine[i]) programs.push_back(mine[i]);
     end
     reg_write(RegErasedThresh, 32'h100);
