@@ -240,12 +240,11 @@ module ks_enc_intake
   // Decide the oldest descriptor, waiting for its answer when it acquired
   assign needs_answer = pending_head.cause == DescOk;
 
-  // A failed answer is logged as cause 1. The encodable bit is clear for a
-  // profile that is not valid, so the answer cannot tell cause 5 apart.
+  // Name a failed answer by the profile's valid bit
   always_comb begin
     cause = pending_head.cause;
     if (needs_answer && !answer_head.rsp.ok) begin
-      cause = DescBadProfile;
+      cause = answer_head.rsp.valid ? DescNotEncodable : DescBadProfile;
     end
   end
 
@@ -422,6 +421,7 @@ module ks_enc_intake
   `KS_COVER(cause_die_c, decide && cause == DescBadDie)
   `KS_COVER(cause_align_c, decide && cause == DescBadAlign)
   `KS_COVER(cause_profile_c, decide && cause == DescBadProfile)
+  `KS_COVER(cause_encodable_c, decide && cause == DescNotEncodable)
   `KS_COVER(empty_data_c, decide && accept && answer_head.data_beats == '0)
 
   logic unused_counts;
