@@ -50,7 +50,6 @@ package ks_ref_prog_pkg;
   longint unsigned prog_status_count[4];
   longint unsigned prog_requests = 0;
   longint unsigned prog_planes = 0;
-  longint unsigned prog_bursts = 0;
   longint unsigned prog_r_beats = 0;
   longint unsigned plane_end_cycles[$];
 
@@ -163,7 +162,6 @@ package ks_ref_prog_pkg;
   function automatic void on_ar(longint unsigned addr, int unsigned len);
     prog_job j;
     longint unsigned want;
-    prog_bursts++;
     if (fetch_order.size() == 0) begin
       fail($sformatf(
            "axi: read burst at 0x%0x of %0d beats with no program data left to read", addr, len + 1

@@ -66,7 +66,6 @@ module ks_tb_chan
   beat_t prog_plane[$];
   bit prog_plane_bad = 0;
   longint unsigned programs_stored = 0;
-  longint unsigned prog_beats = 0;
   logic preq_stalled;
   prog_req_t preq_held;
   logic pd_stalled;
@@ -492,7 +491,6 @@ module ks_tb_chan
       // Take a request before a beat of the same cycle, which may be its plane's first
       if (preq_valid_i && preq_ready_o) prog_waiting.push_back(preq_i);
       if (pd_tvalid_i && pd_tready_o) begin
-        prog_beats++;
         if (prog_plane.size() == 0 && prog_waiting.size() == 0) begin
           ks_tb_pkg::fail("chan: program plane beat taken before its request");
           prog_plane_bad = 1;

@@ -36,7 +36,7 @@ class prog_tests extends rec_tests;
     expect_encodable($sformatf("PROF_ENCODABLE after loading %s", name));
   endtask
 
-  // Fill a data part with random bytes, up to the end of its last beat
+  // Draw a program descriptor and fill its data part, up to the end of its last beat
   static function prog_desc_t prog_desc(int number, string name, int die);
     prog_desc_t  d;
     ref_profile  p;
@@ -343,6 +343,21 @@ class prog_tests extends rec_tests;
          u_mem.read_beats,
          u_mem.read_error_beats
          ));
+    check_prog_idle("program_read_error");
+
+    // Clear the counters, then count one good and one failed program
+    reg_write(AddrStatClear, 32'h1);
+    check_prog_stats("after STAT_CLEAR");
+    begin
+      prog_desc_t d;
+      d = prog_desc(1, names[1], DiesClean);
+      u_mem.set_read_error(d.src, RespSlvErr);
+      prog_push(d);
+      void'(prog_submit(0, names[0], DiesClean));
+    end
+    wait_programs(100_000, "programs after STAT_CLEAR");
+    require(stat_prog_cpl[ProgOk] == 1 && stat_prog_cpl[ProgReadError] == 1,
+            "one OK and one READ_ERROR completion counted after STAT_CLEAR");
     u_mem.clear_read_errors();
     u_mem.r_exokay_percent = 0;
     check_prog_idle("program_read_error");

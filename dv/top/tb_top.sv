@@ -876,11 +876,11 @@ module tb_top;
       ks_ref_prog_pkg::prog_check_done();
       if (ks_ref_prog_pkg::prog_accepted > 0) begin
         $display(
-            "summary: %0d program completions (OK %0d, DESC_ERROR %0d, READ_ERROR %0d), %0d requests, %0d planes, %0d read bursts, %0d R beats",
+            "summary: %0d program completions (OK %0d, DESC_ERROR %0d, READ_ERROR %0d), %0d requests, %0d planes (%0d stored at the channel), %0d read bursts, %0d R beats",
             ks_ref_prog_pkg::prog_completions, ks_ref_prog_pkg::prog_status_count[ProgOk],
             ks_ref_prog_pkg::prog_status_count[ProgDescError],
             ks_ref_prog_pkg::prog_status_count[ProgReadError], ks_ref_prog_pkg::prog_requests,
-            ks_ref_prog_pkg::prog_planes, ks_ref_prog_pkg::prog_bursts,
+            ks_ref_prog_pkg::prog_planes, u_chan.programs_stored, u_mem.read_bursts,
             ks_ref_prog_pkg::prog_r_beats);
       end
       $display(
