@@ -141,7 +141,7 @@ entry (``ErrDescriptor`` with bit 19 and the cause, ``ErrProgRead`` with the
 response of the first failing beat), and each completion its count in
 ``STAT_PROG_CPL``. At the end of every test each program job must have
 completed exactly once. The program tests also check that ``rready_o`` is
-high from the fourth cycle after each reset. A programmed page is read back
+high from the fifth clock edge after ``rst_ni`` rises. A programmed page is read back
 with a read descriptor that names its die, row, codeword index and page type,
 and the read-path scoreboard then expects the reference codeword.
 
@@ -236,7 +236,7 @@ unless noted.
    * - ``program_interleave``
      - Z = 32 programs between Z = 256 programs of two profiles in turn (Z = 128 and a Z = 64 profile in the client build), beside plain reads and reads that need retry, valley search and soft decode. Every program must complete OK and read back OK, and at least four of the recovery reads must succeed after escalation
    * - ``program_read_error``
-     - SLVERR and DECERR on the first, middle and last beat of a data part, on both a Z = 32 profile and the largest profile, and one codeword with two failing beats. A tenth of the other beats answer EXOKAY. Each failed codeword completes READ_ERROR with ``ErrProgRead`` and sends nothing, and every good program after it is read back OK, which shows that its plane landed at its own request's address
+     - SLVERR and DECERR on the first, middle and last beat of a data part, on both a Z = 32 profile and the largest profile, and one codeword with two failing beats. A tenth of the other beats answer EXOKAY. Each failed codeword completes READ_ERROR with ``ErrProgRead`` and sends nothing, and every good program after it is read back OK, which shows that its plane landed at its own request's address. ``STAT_PROG_CPL`` is then cleared with ``STAT_CLEAR`` and must count one OK and one READ_ERROR completion from zero
    * - ``program_desc_error``
      - Every DESC_ERROR cause with its ``ErrDescriptor`` entry: die (client build only, because the 7-bit die field cannot reach 128), source alignment, a profile never loaded, a profile open for loading and a valid profile that is not encodable, each also paired with a later cause that must not be the one reported. They queue behind three large jobs held at the channel, and no completion may leave until those complete
    * - ``program_profile_open``
