@@ -60,6 +60,44 @@ module ks_ldpc_gate
     input  logic        fd_tlast_i,
     input  flash_user_t fd_tuser_i,
 
+    // Program descriptors
+    input  logic       pdesc_valid_i,
+    output logic       pdesc_ready_o,
+    input  prog_desc_t pdesc_i,
+
+    // Program completions
+    output logic      pcpl_valid_o,
+    input  logic      pcpl_ready_i,
+    output prog_cpl_t pcpl_o,
+
+    // AXI4 read master
+    output logic [AxiIdW-1:0] arid_o,
+    output logic [ AddrW-1:0] araddr_o,
+    output logic [       7:0] arlen_o,
+    output logic [       2:0] arsize_o,
+    output logic [       1:0] arburst_o,
+    output logic [       3:0] arcache_o,
+    output logic [       2:0] arprot_o,
+    output logic              arvalid_o,
+    input  logic              arready_i,
+    input  logic [AxiIdW-1:0] rid_i,
+    input  logic [ BeatW-1:0] rdata_i,
+    input  logic [       1:0] rresp_i,
+    input  logic              rlast_i,
+    input  logic              rvalid_i,
+    output logic              rready_o,
+
+    // Program requests
+    output logic      preq_valid_o,
+    input  logic      preq_ready_i,
+    output prog_req_t preq_o,
+
+    // Program data
+    output logic  pd_tvalid_o,
+    input  logic  pd_tready_i,
+    output beat_t pd_tdata_o,
+    output logic  pd_tlast_o,
+
     output logic irq_o
 );
 
@@ -116,6 +154,34 @@ module ks_ldpc_gate
       .fd_tdata_i(fd_tdata_i),
       .fd_tlast_i(fd_tlast_i),
       .fd_tuser_i(fd_tuser_i),
+      .pdesc_valid_i(pdesc_valid_i),
+      .pdesc_ready_o(pdesc_ready_o),
+      .pdesc_i(pdesc_i),
+      .pcpl_valid_o(pcpl_valid_o),
+      .pcpl_ready_i(pcpl_ready_i),
+      .pcpl_o(pcpl_o),
+      .arid_o(arid_o),
+      .araddr_o(araddr_o),
+      .arlen_o(arlen_o),
+      .arsize_o(arsize_o),
+      .arburst_o(arburst_o),
+      .arcache_o(arcache_o),
+      .arprot_o(arprot_o),
+      .arvalid_o(arvalid_o),
+      .arready_i(arready_i),
+      .rid_i(rid_i),
+      .rdata_i(rdata_i),
+      .rresp_i(rresp_i),
+      .rlast_i(rlast_i),
+      .rvalid_i(rvalid_i),
+      .rready_o(rready_o),
+      .preq_valid_o(preq_valid_o),
+      .preq_ready_i(preq_ready_i),
+      .preq_o(preq_o),
+      .pd_tvalid_o(pd_tvalid_o),
+      .pd_tready_i(pd_tready_i),
+      .pd_tdata_o(pd_tdata_o),
+      .pd_tlast_o(pd_tlast_o),
       .irq_o(irq_o)
   );
 

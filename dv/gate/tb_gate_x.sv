@@ -36,6 +36,23 @@ module tb_gate_x;
   flash_req_t freq;
   logic fd_tready;
   logic irq;
+  logic pdesc_ready;
+  logic pcpl_valid;
+  prog_cpl_t pcpl;
+  logic [AxiIdW-1:0] arid;
+  logic [AddrW-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic rready;
+  logic preq_valid;
+  prog_req_t preq;
+  logic pd_tvalid;
+  beat_t pd_tdata;
+  logic pd_tlast;
 
   // Hold the inputs idle and known, with every ready asserted
   ks_ldpc_gate u_dut (
@@ -83,6 +100,34 @@ module tb_gate_x;
       .fd_tdata_i  ('0),
       .fd_tlast_i  (1'b0),
       .fd_tuser_i  ('0),
+      .pdesc_valid_i(1'b0),
+      .pdesc_ready_o(pdesc_ready),
+      .pdesc_i      ('0),
+      .pcpl_valid_o (pcpl_valid),
+      .pcpl_ready_i (1'b1),
+      .pcpl_o       (pcpl),
+      .arid_o       (arid),
+      .araddr_o     (araddr),
+      .arlen_o      (arlen),
+      .arsize_o     (arsize),
+      .arburst_o    (arburst),
+      .arcache_o    (arcache),
+      .arprot_o     (arprot),
+      .arvalid_o    (arvalid),
+      .arready_i    (1'b1),
+      .rid_i        ('0),
+      .rdata_i      ('0),
+      .rresp_i      ('0),
+      .rlast_i      (1'b0),
+      .rvalid_i     (1'b0),
+      .rready_o     (rready),
+      .preq_valid_o (preq_valid),
+      .preq_ready_i (1'b1),
+      .preq_o       (preq),
+      .pd_tvalid_o  (pd_tvalid),
+      .pd_tready_i  (1'b1),
+      .pd_tdata_o   (pd_tdata),
+      .pd_tlast_o   (pd_tlast),
       .irq_o       (irq)
   );
 
@@ -92,7 +137,7 @@ module tb_gate_x;
 
   function automatic string control_outputs();
     return $sformatf(
-        "desc_ready %b cpl_valid %b pready %b pslverr %b awvalid %b wvalid %b bready %b freq_valid %b fd_tready %b irq %b",
+        "desc_ready %b cpl_valid %b pready %b pslverr %b awvalid %b wvalid %b bready %b freq_valid %b fd_tready %b irq %b pdesc_ready %b pcpl_valid %b arvalid %b rready %b preq_valid %b pd_tvalid %b",
         desc_ready,
         cpl_valid,
         pready,
@@ -102,7 +147,13 @@ module tb_gate_x;
         bready,
         freq_valid,
         fd_tready,
-        irq
+        irq,
+        pdesc_ready,
+        pcpl_valid,
+        arvalid,
+        rready,
+        preq_valid,
+        pd_tvalid
     );
   endfunction
 
@@ -118,7 +169,13 @@ module tb_gate_x;
           bready,
           freq_valid,
           fd_tready,
-          irq
+          irq,
+          pdesc_ready,
+          pcpl_valid,
+          arvalid,
+          rready,
+          preq_valid,
+          pd_tvalid
         }
     );
   endfunction

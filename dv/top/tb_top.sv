@@ -191,7 +191,6 @@ module tb_top;
       .fd_tdata_i  (fd_tdata),
       .fd_tlast_i  (fd_tlast),
       .fd_tuser_i  (fd_tuser),
-`ifndef KS_GATE
       .pdesc_valid_i(pdesc_valid),
       .pdesc_ready_o(pdesc_ready),
       .pdesc_i      (pdesc),
@@ -220,21 +219,8 @@ module tb_top;
       .pd_tready_i  (pd_tready),
       .pd_tdata_o   (pd_tdata),
       .pd_tlast_o   (pd_tlast),
-`endif
       .irq_o       (irq)
   );
-
-  // The gate-level wrapper has no program path, so its ports are held idle here
-`ifdef KS_GATE
-  assign pdesc_ready = 1'b0;
-  assign pcpl_valid = 1'b0;
-  assign pcpl = '0;
-  assign {arid, araddr, arlen, arsize, arburst, arcache, arprot, arvalid} = '0;
-  assign rready = 1'b0;
-  assign preq_valid = 1'b0;
-  assign preq = '0;
-  assign {pd_tvalid, pd_tdata, pd_tlast} = '0;
-`endif
 
   ks_tb_apb u_apb (
       .clk_i    (clk),
