@@ -5,7 +5,8 @@ The plan of the block was reviewed before design work started, by reviewers
 who had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show with a failing case. A second
 reading of the plan added cases 14 to 16, and the review of the program path
-added cases E1 to E4. The table gives each case, its severity, what the design
+added cases E1 to E4. Case E5 came from the specification of the program path,
+after that review. The table gives each case, its severity, what the design
 does about it and the test or run that covers it.
 
 .. list-table::
@@ -117,3 +118,8 @@ does about it and the test or run that covers it.
      - low
      - The budget rows were corrected, a row for the program data stream was added, and the input FIFO holds at least 180 beats.
      - Top-level ``program_throughput`` at a read latency of 200 cycles
+   * - E5
+     - A data part whose last byte is byte 29 of a beat (Z = 48, ``kb`` = 11, 62 bytes). The CRC takes bytes 30 and 31 of the last fetched beat and bytes 0 and 1 of a beat that is never fetched, which the fix of E1 does not cover, because the data part does not end on a beat boundary.
+     - high
+     - The encoder makes the payload's last beat itself whenever the data part does not reach it, that is when the data part is empty, ends on a beat boundary or leaves fewer than four bytes of its last beat.
+     - Encoder unit tests ``random`` and ``boundary`` on ``enc_z48``, and top-level ``program_readback`` (``enc_z48`` on both builds)

@@ -1143,7 +1143,7 @@ cycles, which is 9 GB/s of payload at 425 MHz. This holds with a read latency
 of 200 cycles from the AR handshake to the first R beat, no backpressure on
 any stream, and a new descriptor always waiting, on one profile and on two
 such profiles in alternation. A payload column of degree d takes ceil(d / 4)
-cycles of the encoder's accumulator.
+cycles of the encoder's accumulator, and a column with no circulant takes one.
 
 Where requests meet
 -------------------
