@@ -1491,7 +1491,9 @@ holds the grant waits one cycle.
 Transfers take effect exactly in the order they are taken, so a lookup taken
 after an update of the same key sees it, back to back on the same set
 included. Answers leave in lookup order, and ``hit_o`` or ``miss_o`` is high
-for one cycle in the cycle after each answer transfer. At most four answers
+for one cycle in the cycle after each answer transfer. The answer to a lookup
+taken in cycle t is offered on ``ans_valid_o`` in cycle t + 3, or later while
+an earlier answer is still held. At most four answers
 are held, counting those still in the pipeline, and ``lk_ready_o`` stays low
 while a further lookup could overflow them. The grant then goes to the update
 port, so updates are still taken while the answer port stalls.

@@ -14,6 +14,7 @@ module tb_tracker;
   localparam int unsigned Sets = TrackerEntries / TrackerWays;
   localparam int unsigned ClearCycles = Sets;
   localparam int unsigned ResetBusyCycles = Sets + 1;
+  localparam int unsigned AnswerLatency = 3;
   localparam int unsigned KeyW = DieW + PageTypeW + RowAddrW;
 
   typedef logic [KeyW-1:0] key_t;
@@ -84,6 +85,9 @@ module tb_tracker;
   // Reference model, written from the specification
   model_entry_t model_table[int unsigned][$];
   trk_answer_t expected[$];
+  longint unsigned taken_at[$];
+  int unsigned fastest_answer;
+  int unsigned slowest_answer;
   int unsigned busy_left;
   bit hit_pulse_due;
   bit miss_pulse_due;
@@ -253,6 +257,7 @@ module tb_tracker;
         lookups_taken++;
         want = model_lookup(lk, drop);
         expected.push_back(want);
+        taken_at.push_back(cycle);
         if (trace) begin
           $display("[%0d] lookup ctx %0d die %0d row %h page %0d%s -> %s", cycle, lk.ctx, lk.die,
                    lk.row, lk.page_type, drop ? " (dropped)" : "", want.hit ? "hit" : "miss");
@@ -271,7 +276,15 @@ module tb_tracker;
         if (expected.size() == 0) begin
           tb_fail($sformatf("answer ctx %0d with no lookup outstanding", ans.ctx));
         end else begin
+          int unsigned latency;
           want = expected.pop_front();
+          latency = int'(cycle - taken_at.pop_front());
+          if (latency < fastest_answer) fastest_answer = latency;
+          if (latency > slowest_answer) slowest_answer = latency;
+          if (latency < AnswerLatency) begin
+            tb_fail($sformatf("answer ctx %0d offered %0d cycles after its lookup", ans.ctx,
+                              latency));
+          end
           if (ans !== want) begin
             tb_fail($sformatf(
                     "answer ctx %0d hit %b offsets %h, expected ctx %0d hit %b offsets %h",
@@ -356,6 +369,7 @@ module tb_tracker;
     lk_items.delete();
     up_items.delete();
     expected.delete();
+    taken_at.delete();
     model_table.delete();
     hit_pulse_due = 1'b0;
     miss_pulse_due = 1'b0;
@@ -483,9 +497,16 @@ module tb_tracker;
     for (int i = 0; i < 200; i++) lk_items.push_back(lookup_of(random_update()));
     @(posedge clk);
     start = cycle;
+    fastest_answer = '1;
+    slowest_answer = 0;
     drain(2000);
     taken = cycle - start;
     tb_check(taken <= 210, $sformatf("200 lookups answered in %0d cycles", taken));
+    $display("[%0d] answers offered %0d to %0d cycles after their lookups", cycle, fastest_answer,
+             slowest_answer);
+    tb_check(fastest_answer == AnswerLatency && slowest_answer == AnswerLatency, $sformatf(
+             "every answer offered %0d cycles after its lookup, saw %0d to %0d", AnswerLatency,
+             fastest_answer, slowest_answer));
   endtask
 
   // Row split: bits below GROUP_SHIFT are ignored, WL_BITS moves nothing

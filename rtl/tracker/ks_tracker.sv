@@ -38,11 +38,16 @@ module ks_tracker
   localparam int unsigned FoldParts = (KeyW + SetW - 1) / SetW;
   localparam int unsigned AnswerDepth = 4;
   localparam int unsigned AnswerCountW = $clog2(AnswerDepth + 1);
+  localparam int unsigned BankDepth = 128;
+  localparam int unsigned Banks = Sets / BankDepth;
+  localparam int unsigned WordW = $clog2(BankDepth);
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [KeyW-1:0] key_t;
   typedef logic [KeyTagW-1:0] key_tag_t;
   typedef logic [WayW-1:0] way_index_t;
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [Banks-1:0] bank_mask_t;
 
   typedef struct packed {
     logic valid;
@@ -82,6 +87,10 @@ module ks_tracker
     return folded;
   endfunction
 
+  function automatic bank_mask_t bank_of(set_t set);
+    return bank_mask_t'(1) << (set >> WordW);
+  endfunction
+
   // A cleared line: every way invalid, ages in way order
   function automatic line_t cleared_line();
     line_t line;
@@ -98,6 +107,14 @@ module ks_tracker
   logic prefer_update_q;
   logic [AnswerCountW-1:0] answer_count;
 
+  logic r_valid_q;
+  op_e r_op_q;
+  logic r_drop_q;
+  set_t r_set_q;
+  key_tag_t r_tag_q;
+  ctx_t r_ctx_q;
+  offsets_t r_offsets_q;
+
   logic b_valid_q;
   op_e b_op_q;
   logic b_drop_q;
@@ -106,9 +123,16 @@ module ks_tracker
   ctx_t b_ctx_q;
   offsets_t b_offsets_q;
 
-  logic fwd_valid_q;
-  set_t fwd_set_q;
-  line_t fwd_line_q;
+  bank_mask_t read_enable_q;
+  word_t read_word_q;
+  bank_mask_t write_enable_q;
+  word_t write_word_q;
+  set_t write_set_q;
+  line_t write_line_q;
+  logic write_op_q;
+  line_t held_line_q;
+  logic forward_near_q;
+  logic forward_far_q;
 
   // Accept one transfer a cycle, alternating when both ports offer. The
   // grant is chosen a cycle ahead and held in the ready flops, so no input
@@ -123,6 +147,7 @@ module ks_tracker
   logic lookup_waits;
   logic update_waits;
   logic answer_pop;
+  logic [AnswerCountW:0] answers_ahead;
   logic [AnswerCountW:0] answers_next;
   logic credit_next;
   logic grant_update;
@@ -136,9 +161,11 @@ module ks_tracker
 
   // Count the answers held or on their way after this cycle
   assign answer_pop = ans_valid_o && ans_ready_i;
-  assign answers_next = (AnswerCountW + 1)'(answer_count) +
-      (AnswerCountW + 1)'(b_valid_q && b_op_q == OpLookup) +
-      (AnswerCountW + 1)'(take_lookup) - (AnswerCountW + 1)'(answer_pop);
+  assign answers_ahead = (AnswerCountW + 1)'(answer_count) +
+      (AnswerCountW + 1)'(r_valid_q && r_op_q == OpLookup) +
+      (AnswerCountW + 1)'(b_valid_q && b_op_q == OpLookup);
+  assign answers_next = answers_ahead + (AnswerCountW + 1)'(take_lookup) -
+      (AnswerCountW + 1)'(answer_pop);
   assign credit_next = 32'(answers_next) < AnswerDepth;
 
   // Pick the port for the next cycle
@@ -175,7 +202,7 @@ module ks_tracker
 
   // Form both keys and their sets, and pick one by the registered grant. At
   // most one ready flop is high, so the grant names the port of any transfer
-  // taken, and the input valids only enable the stage flops and the read.
+  // taken, and the input valids only enable the stage flops.
   key_t lookup_key;
   key_t update_key;
   key_tag_t a_tag;
@@ -186,37 +213,87 @@ module ks_tracker
   assign a_tag = up_ready_q ? update_key[KeyW-1:SetW] : lookup_key[KeyW-1:SetW];
   assign a_set = up_ready_q ? fold_key(update_key) : fold_key(lookup_key);
 
+  // Register the transfer and the line read of its set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_valid_q <= 1'b0;
-      b_op_q <= OpLookup;
-      b_drop_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      r_op_q <= OpLookup;
+      r_drop_q <= 1'b0;
+      read_enable_q <= '0;
     end else begin
-      b_valid_q <= take;
+      r_valid_q <= take;
+      read_enable_q <= take ? bank_of(a_set) : '0;
       if (take) begin
-        b_op_q   <= up_ready_q ? OpUpdate : OpLookup;
-        b_drop_q <= drop;
+        r_op_q   <= up_ready_q ? OpUpdate : OpLookup;
+        r_drop_q <= drop;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      b_set_q <= a_set;
-      b_tag_q <= a_tag;
-      b_ctx_q <= lk_i.ctx;
-      b_offsets_q <= up_i.offsets;
+      r_set_q <= a_set;
+      r_tag_q <= a_tag;
+      r_ctx_q <= lk_i.ctx;
+      r_offsets_q <= up_i.offsets;
+      read_word_q <= a_set[WordW-1:0];
     end
   end
 
-  // Take the line from the RAM, or from the write of the transfer just ahead
-  // of this one, which the RAM read in the same cycle missed.
+  // Compare the set with the two line writes that the read misses: the one
+  // landing in this cycle and the one decided in this cycle, which lands in
+  // the next. Register the result, so the compare stays off the write path.
+  logic op_write;
+  logic line_write;
+  logic near_match;
+  logic far_match;
+
+  assign near_match = line_write && b_set_q == r_set_q;
+  assign far_match  = write_op_q && write_set_q == r_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_op_q <= OpLookup;
+      b_drop_q <= 1'b0;
+      forward_near_q <= 1'b0;
+      forward_far_q <= 1'b0;
+    end else begin
+      b_valid_q <= r_valid_q;
+      forward_near_q <= near_match;
+      forward_far_q <= far_match;
+      if (r_valid_q) begin
+        b_op_q   <= r_op_q;
+        b_drop_q <= r_drop_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      b_set_q <= r_set_q;
+      b_tag_q <= r_tag_q;
+      b_ctx_q <= r_ctx_q;
+      b_offsets_q <= r_offsets_q;
+    end
+  end
+
+  // Take the line from its bank, or from the newer of the two writes ahead
+  logic [$bits(line_t)-1:0] bank_rdata[Banks];
   line_t ram_line;
   line_t b_line;
-  logic [$bits(line_t)-1:0] ram_rdata;
 
-  assign ram_line = line_t'(ram_rdata);
-  assign b_line   = fwd_valid_q && fwd_set_q == b_set_q ? fwd_line_q : ram_line;
+  assign ram_line = line_t'(bank_rdata[b_set_q[SetW-1:WordW]]);
+
+  always_comb begin
+    if (forward_near_q) begin
+      b_line = write_line_q;
+    end else if (forward_far_q) begin
+      b_line = held_line_q;
+    end else begin
+      b_line = ram_line;
+    end
+  end
 
   // Compare the four tags
   logic [TrackerWays-1:0] hit_way;
@@ -258,7 +335,6 @@ module ks_tracker
 
   // Raise the target to most recently used and write an update into it
   line_t new_line;
-  logic  op_write;
 
   always_comb begin
     new_line = b_line;
@@ -274,24 +350,14 @@ module ks_tracker
     end
   end
 
-  assign op_write = b_valid_q && !b_drop_q && (b_op_q == OpUpdate || hit);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fwd_valid_q <= 1'b0;
-    end else begin
-      fwd_valid_q <= op_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (op_write) begin
-      fwd_set_q  <= b_set_q;
-      fwd_line_q <= new_line;
-    end
-  end
+  // Skip the write of a transfer taken in the cycle before a clear pulse. It
+  // meets the sweep here, which invalidates its set anyway.
+  assign op_write   = b_valid_q && !b_drop_q && (b_op_q == OpUpdate || hit);
+  assign line_write = op_write && !sweep_q;
 
   // Clear by a sweep over the sets, which also runs after reset
+  logic sweep_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q <= 1'b1;
@@ -308,29 +374,60 @@ module ks_tracker
   end
 
   assign busy_o = sweep_q;
+  assign sweep_write = sweep_q && active_q;
 
-  // Tag, offset and age memory
-  logic  ram_we;
-  set_t  ram_waddr;
-  line_t ram_wdata;
+  // Register the line write, from the sweep or from a transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_enable_q <= '0;
+      write_op_q <= 1'b0;
+    end else begin
+      write_op_q <= line_write;
+      if (sweep_write) begin
+        write_enable_q <= bank_of(sweep_set_q);
+      end else if (line_write) begin
+        write_enable_q <= bank_of(b_set_q);
+      end else begin
+        write_enable_q <= '0;
+      end
+    end
+  end
 
-  assign ram_we = sweep_q && active_q || op_write;
-  assign ram_waddr = sweep_q ? sweep_set_q : b_set_q;
-  assign ram_wdata = sweep_q ? cleared_line() : new_line;
+  always_ff @(posedge clk_i) begin
+    if (sweep_write) begin
+      write_set_q  <= sweep_set_q;
+      write_word_q <= sweep_set_q[WordW-1:0];
+      write_line_q <= cleared_line();
+    end else if (line_write) begin
+      write_set_q  <= b_set_q;
+      write_word_q <= b_set_q[WordW-1:0];
+      write_line_q <= new_line;
+    end
+    held_line_q <= write_line_q;
+  end
 
-  ks_ram_1r1w #(
-      .WIDTH($bits(line_t)),
-      .DEPTH(Sets)
-  ) u_lines (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .re_i   (take),
-      .raddr_i(a_set),
-      .rdata_o(ram_rdata)
-  );
+  // Tag, offset and age memory, in banks of 128 sets. A bank is one row of
+  // fakeregfile_128x64 macros, so the RAM wrapper adds no row decode, and
+  // every macro address, data and enable pin is driven straight from a flop
+  // above. The macro clocks arrive late, and a gate on these paths would
+  // need hold buffers that eat its setup margin. An assertion cannot see
+  // whether a gate sits between a flop and a pin, so the checks at the end
+  // only show that each pin carries the value decided a cycle earlier.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    ks_ram_1r1w #(
+        .WIDTH($bits(line_t)),
+        .DEPTH(BankDepth)
+    ) u_lines (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (write_enable_q[bank]),
+        .waddr_i(write_word_q),
+        .wdata_i(write_line_q),
+        .re_i   (read_enable_q[bank]),
+        .raddr_i(read_word_q),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
 
   // Answer every lookup; the credit check above keeps a place for it
   trk_answer_t b_answer;
@@ -372,8 +469,7 @@ module ks_tracker
   `KS_ASSERT(ans_hold_a, ans_valid_o && !ans_ready_i |=> ans_valid_o && $stable(ans_o))
   `KS_ASSERT(one_transfer_a, !(take_lookup && take_update))
   `KS_ASSERT(one_ready_a, !(lk_ready_o && up_ready_o))
-  `KS_ASSERT(lookup_credit_a,
-             lk_ready_o |-> 32'(answer_count) + 32'(b_valid_q && b_op_q == OpLookup) < AnswerDepth)
+  `KS_ASSERT(lookup_credit_a, lk_ready_o |-> 32'(answers_ahead) < AnswerDepth)
   `KS_ASSERT(answer_room_a, answer_push |-> answer_ready)
   `KS_ASSERT(pulse_one_a, !(hit_o && miss_o))
   `KS_ASSERT_KNOWN(ans_valid_known_a, ans_valid_o)
@@ -383,12 +479,31 @@ module ks_tracker
   // The row split the register file allows
   `KS_ASSERT(split_range_a, cfg_i.group_shift <= cfg_i.wl_bits && 32'(cfg_i.wl_bits) < RowAddrW)
 
-  // Pipeline hazards: a transfer right behind a write to its set takes the
-  // forwarded line, and the sweep never shares the write port with a transfer
-  `KS_ASSERT(forward_used_a, b_valid_q && $past(op_write && b_set_q == a_set)
-                             |-> b_line == fwd_line_q)
-  `KS_ASSERT(sweep_alone_a, !(sweep_q && op_write))
+  // A transfer taken in the cycle of a write to its set, for the checks below
+  logic take_behind;
+  assign take_behind = take && line_write && b_set_q == a_set;
+
+  // Pipeline hazards: a transfer takes the newer of the two writes to its set
+  // that its read missed, and the sweep shares the write port only with the
+  // skipped write of the transfer taken just before the clear pulse
+  `KS_ASSERT(forward_used_a, b_valid_q && $past(near_match) |-> b_line == write_line_q)
+  `KS_ASSERT(forward_far_a, b_valid_q && !$past(near_match) && $past(take_behind, 2)
+                            |-> b_line == held_line_q)
+  `KS_ASSERT(sweep_alone_a, sweep_q && op_write |-> $past(clear_i) && !$past(sweep_q))
   `KS_ASSERT(hit_one_way_a, b_valid_q && !b_drop_q |-> $onehot0(hit_way))
+
+  // Macro inputs: every pin carries in this cycle what the pipeline decided
+  // in the last one, and nothing from the current cycle's logic
+  `KS_ASSERT(read_bank_a, take |=> read_enable_q == bank_of($past(a_set)))
+  `KS_ASSERT(read_word_a, take |=> read_word_q == $past(a_set[WordW-1:0]))
+  `KS_ASSERT(read_idle_a, !take |=> read_enable_q == '0)
+  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable_q == bank_of($past(sweep_set_q)))
+  `KS_ASSERT(sweep_word_a, sweep_write |=> write_word_q == $past(sweep_set_q[WordW-1:0]))
+  `KS_ASSERT(sweep_line_a, sweep_write |=> write_line_q == cleared_line())
+  `KS_ASSERT(write_bank_a, line_write |=> write_enable_q == bank_of($past(b_set_q)))
+  `KS_ASSERT(write_word_a, line_write |=> write_word_q == $past(b_set_q[WordW-1:0]))
+  `KS_ASSERT(write_line_a, line_write |=> write_line_q == $past(new_line))
+  `KS_ASSERT(write_idle_a, !sweep_write && !line_write |=> write_enable_q == '0)
 
   // A live line keeps its ages a permutation and its valid tags distinct
   for (genvar a = 0; a < TrackerWays; a++) begin : g_line_check
@@ -406,7 +521,7 @@ module ks_tracker
   `KS_ASSERT(sweep_runs_a, sweep_q && active_q && sweep_set_q != LastSet |=> sweep_q)
   `KS_ASSERT(sweep_ends_a, active_q && sweep_q && sweep_set_q == LastSet |=> !sweep_q)
   `KS_ASSERT(sweep_starts_a, !sweep_q && clear_i |=> sweep_q && sweep_set_q == '0)
-  `KS_ASSERT(busy_drops_a, take && sweep_q |=> b_drop_q)
+  `KS_ASSERT(busy_drops_a, take && sweep_q |=> r_drop_q)
   `KS_ASSERT(idle_in_reset_a, !active_q |-> !lk_ready_o && !up_ready_o)
 
 endmodule
