@@ -123,9 +123,9 @@ module ks_tracker
   ctx_t b_ctx_q;
   offsets_t b_offsets_q;
 
-  bank_mask_t read_enable_q;
+  bank_mask_t read_idle_q;
   word_t read_word_q;
-  bank_mask_t write_enable_q;
+  bank_mask_t write_idle_q;
   word_t write_word_q;
   set_t write_set_q;
   line_t write_line_q;
@@ -219,10 +219,10 @@ module ks_tracker
       r_valid_q <= 1'b0;
       r_op_q <= OpLookup;
       r_drop_q <= 1'b0;
-      read_enable_q <= '0;
+      read_idle_q <= '1;
     end else begin
-      r_valid_q <= take;
-      read_enable_q <= take ? bank_of(a_set) : '0;
+      r_valid_q   <= take;
+      read_idle_q <= take ? ~bank_of(a_set) : '1;
       if (take) begin
         r_op_q   <= up_ready_q ? OpUpdate : OpLookup;
         r_drop_q <= drop;
@@ -379,16 +379,16 @@ module ks_tracker
   // Register the line write, from the sweep or from a transfer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_enable_q <= '0;
-      write_op_q <= 1'b0;
+      write_idle_q <= '1;
+      write_op_q   <= 1'b0;
     end else begin
       write_op_q <= line_write;
       if (sweep_write) begin
-        write_enable_q <= bank_of(sweep_set_q);
+        write_idle_q <= ~bank_of(sweep_set_q);
       end else if (line_write) begin
-        write_enable_q <= bank_of(b_set_q);
+        write_idle_q <= ~bank_of(b_set_q);
       end else begin
-        write_enable_q <= '0;
+        write_idle_q <= '1;
       end
     end
   end
@@ -413,6 +413,15 @@ module ks_tracker
   // need hold buffers that eat its setup margin. An assertion cannot see
   // whether a gate sits between a flop and a pin, so the checks at the end
   // only show that each pin carries the value decided a cycle earlier.
+  bank_mask_t read_enable;
+  bank_mask_t write_enable;
+
+  // Keep the enables inverted in flops that reset to one. ASAP7 flops with a
+  // reset have only a QN output, so each enable pin then hangs on QN itself
+  // instead of on an inverter behind it.
+  assign read_enable  = ~read_idle_q;
+  assign write_enable = ~write_idle_q;
+
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     ks_ram_1r1w #(
         .WIDTH($bits(line_t)),
@@ -420,10 +429,10 @@ module ks_tracker
     ) u_lines (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .we_i   (write_enable_q[bank]),
+        .we_i   (write_enable[bank]),
         .waddr_i(write_word_q),
         .wdata_i(write_line_q),
-        .re_i   (read_enable_q[bank]),
+        .re_i   (read_enable[bank]),
         .raddr_i(read_word_q),
         .rdata_o(bank_rdata[bank])
     );
@@ -494,16 +503,16 @@ module ks_tracker
 
   // Macro inputs: every pin carries in this cycle what the pipeline decided
   // in the last one, and nothing from the current cycle's logic
-  `KS_ASSERT(read_bank_a, take |=> read_enable_q == bank_of($past(a_set)))
+  `KS_ASSERT(read_bank_a, take |=> read_enable == bank_of($past(a_set)))
   `KS_ASSERT(read_word_a, take |=> read_word_q == $past(a_set[WordW-1:0]))
-  `KS_ASSERT(read_idle_a, !take |=> read_enable_q == '0)
-  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable_q == bank_of($past(sweep_set_q)))
+  `KS_ASSERT(read_idle_a, !take |=> read_enable == '0)
+  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set_q)))
   `KS_ASSERT(sweep_word_a, sweep_write |=> write_word_q == $past(sweep_set_q[WordW-1:0]))
   `KS_ASSERT(sweep_line_a, sweep_write |=> write_line_q == cleared_line())
-  `KS_ASSERT(write_bank_a, line_write |=> write_enable_q == bank_of($past(b_set_q)))
+  `KS_ASSERT(write_bank_a, line_write |=> write_enable == bank_of($past(b_set_q)))
   `KS_ASSERT(write_word_a, line_write |=> write_word_q == $past(b_set_q[WordW-1:0]))
   `KS_ASSERT(write_line_a, line_write |=> write_line_q == $past(new_line))
-  `KS_ASSERT(write_idle_a, !sweep_write && !line_write |=> write_enable_q == '0)
+  `KS_ASSERT(write_idle_a, !sweep_write && !line_write |=> write_enable == '0)
 
   // A live line keeps its ages a permutation and its valid tags distinct
   for (genvar a = 0; a < TrackerWays; a++) begin : g_line_check
