@@ -16,6 +16,9 @@ export SYNTH_BLACKBOXES     = $(KS_BLACKBOXES)
 export SYNTH_HIERARCHICAL   = $(if $(KS_HIER),1,0)
 export SDC_FILE             = $(FLOW_DIR)/constraint.sdc
 
+# Port delays as fractions of the clock period, read by constraint.sdc
+include $(FLOW_DIR)/../ports.mk
+
 # Skip the generic ABC pass in synth; the flow maps with its own ABC script
 export SYNTH_ARGS = -noabc
 

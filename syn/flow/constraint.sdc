@@ -6,9 +6,9 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2353
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# Budget 30 percent of the period outside the unit on every data port
-set io_max [expr {$clk_period * 0.30}]
-set io_min [expr {$clk_period * 0.05}]
+# Give the logic outside the unit its share of the period, set in syn/ports.mk
+set io_max [expr {$clk_period * $::env(KS_PORT_MAX_FRACTION)}]
+set io_min [expr {$clk_period * $::env(KS_PORT_MIN_FRACTION)}]
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max -clock clk_i $data_inputs

@@ -45,8 +45,7 @@ export SDC_FILE             = $(PNR_DIR)/constraint.sdc
 # Port delays as fractions of the clock period. constraint.sdc reads them, and
 # clock_insertion.tcl reads them again after clock tree synthesis, because the
 # SDC that the flow passes between steps keeps only the delays it computed.
-export KS_PORT_MAX_FRACTION = 0.30
-export KS_PORT_MIN_FRACTION = 0.05
+include $(PNR_DIR)/../ports.mk
 
 # Cluster each macro's clock pins on a leaf buffer of their own. With the
 # default clusters of four macros some macro clock pins hung on a 250 um wire

@@ -6,7 +6,7 @@ current_design $::env(DESIGN_NAME)
 set clk_period 2353
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
-# Give the logic outside the unit its share of the period, set in config.mk
+# Give the logic outside the unit its share of the period, set in syn/ports.mk
 set io_max [expr {$clk_period * $::env(KS_PORT_MAX_FRACTION)}]
 set io_min [expr {$clk_period * $::env(KS_PORT_MIN_FRACTION)}]
 

@@ -69,6 +69,7 @@ synthesize that unit and link again, for example
 
 `syn/flow/constraint.sdc` is used for every unit. Every data input and output
 gets 30 percent of the period as external delay (5 percent as minimum delay).
+The two fractions are set in `syn/ports.mk`, which the layout flow reads too.
 `rst_ni` is false-pathed, and the timing script leaves every asynchronous set
 and reset pin untimed, because before placement the reset tree is not buffered
 and its fanout would dominate every report. This matters in a build top, where

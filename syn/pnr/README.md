@@ -68,8 +68,10 @@ results.
 `rst_ni` included, has a maximum input delay of 30 percent of the period and
 a minimum of 5 percent. Every output has the same maximum and minimum output
 delays. There is no timing exception. The two fractions are set once, in
-`config.mk` (`KS_PORT_MAX_FRACTION` and `KS_PORT_MIN_FRACTION`), and both
-`constraint.sdc` and `clock_insertion.tcl` read them from the environment.
+`syn/ports.mk` (`KS_PORT_MAX_FRACTION` and `KS_PORT_MIN_FRACTION`), which
+both this `config.mk` and the synthesis flow's include. This `constraint.sdc`,
+`clock_insertion.tcl` and the synthesis flow's `constraint.sdc` read them from
+the environment, and an SDC stops with an error when they are not set.
 
 In the chip the clock tree is balanced across the units at the top level, so
 the registers that drive a unit's inputs and take its outputs see about the
