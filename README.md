@@ -107,18 +107,21 @@ write the generated profiles and codewords in `dv/tests/cases/` again.
 ## Measured results
 
 Each figure comes from the make target named beside it. The RTL of this
-release is that of d21f18a with two later changes, the checks of the build
-wrappers (49b42f0) and a fix of the soft decoder's circulant list copy
-(cdc8e6c), and a figure taken on an earlier commit names that commit. The
+release is that of d21f18a with three later changes: the checks of the build
+wrappers (49b42f0), a fix of the soft decoder's circulant list copy
+(cdc8e6c), and the tracker's registered line macro inputs (19cbc71 and
+217a5de). A figure taken on an earlier commit names that commit. The
 wrapper checks add no logic, and the fix adds one term to the copy's valid
-bit, so no synthesis or layout figure was taken again for them. Targets are the requirements' figures. The first four rows are the
-requirements' four targets.
+bit, so no synthesis or layout figure was taken again for them. The tracker's
+own synthesis and layout figures were taken again, and the whole-build rows
+hold the earlier tracker. Targets are the requirements' figures. The first
+four rows are the requirements' four targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.36 GB/s at 3.10 iterations, on 0c73486 | `make test` (top-level `throughput`, which fails below 9 GB/s or 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
-| Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
+| Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
@@ -150,7 +153,7 @@ parasitics:
 | Soft decoder | 316,958 | 215 | +834.7 ps | `make syn-soft-dec` | 63e2a54 |
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging` | 63e2a54 |
 | Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery` | 63e2a54 |
-| Tracker | 7,790 | 32 | +416.3 ps | `make syn-tracker` | 8a1eb0a |
+| Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile | 15,607 | 27 | +735.2 ps | `make syn-profile` | 8a1eb0a |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
@@ -160,8 +163,10 @@ parasitics:
 | Enterprise build whole, unit netlists linked into the top | 1,773,042 | 668 | +550.4 ps | `make syn-ent-link` | 63e2a54 |
 | Client build whole | 704,980 | 279 | +435.3 ps | `make syn-client` | 63e2a54 |
 
-The RTL of every unit is the same on 8a1eb0a, e79d039 and 63e2a54 except for
-the RAM branch of `ks_fifo`, which the 8a1eb0a units do not use. The linked
+The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
+63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
+not use. The client and enterprise rows hold the tracker as it was before
+19cbc71, which met the period there too (+416.3 ps alone on 8a1eb0a). The linked
 enterprise run times every path between the top, the three hard decoders, the
 soft decoder, staging and recovery in one OpenSTA run. Its worst path is the
 profile list address in the top (+550.4 ps), and none of its ten worst start

@@ -112,7 +112,7 @@ target, and `make synth` has not been run end to end.
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
 | `ks_profile` | `make syn-profile` | 8a1eb0a | 15,607 | 27 | +735.2 | 3,980 |
-| `ks_tracker` | `make syn-tracker` | 8a1eb0a | 7,790 | 32 `fakeregfile_128x64` | +416.3 | 2,931 |
+| `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | 63e2a54 | 704,980 | 279 | +435.3 | 118,024 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 63e2a54 | 115,139 | 73 | +550.4 | 20,920 |
 | `ks_ldpc_ent` linked whole | `make syn-ent-link` | 63e2a54 | 1,773,042 | 668 | +550.4 | 241,161 |
@@ -120,8 +120,9 @@ target, and `make synth` has not been run end to end.
 
 The rows taken on 63e2a54 hold the RTL of this release, except that the soft
 decoder's circulant list copy gained one term in its valid bit afterwards
-(cdc8e6c), which was not synthesized again. The register,
-intake, post-decode, stripe, profile and tracker rows were taken on 8a1eb0a or
+(cdc8e6c), which was not synthesized again. The tracker row holds the
+tracker's registered line macro inputs (19cbc71 and 217a5de). The register,
+intake, post-decode, stripe and profile rows were taken on 8a1eb0a or
 e79d039. The only later RTL change that reaches these units is in the RAM
 branch of `ks_fifo`, and the RTL of every unit is the same on e79d039 and
 63e2a54. The hard decoder, soft decoder, staging and recovery netlists of the
@@ -160,6 +161,8 @@ straight from registers.
 | `ks_soft_dec` | `make syn-soft-dec` | b9eb23f | Read address from a register (9792cfa), no APP saturation | +131.7 | 0 |
 | `ks_soft_dec` | `make syn-soft-dec` | e67eef4 | RAM FIFO macro addresses from pointer copies | +787.0 | 0 |
 | `ks_tracker` | `make syn-tracker` | d137a4c | Key picked through the port select of the set index | -105.5 | 1 |
+| `ks_tracker` | `make syn-tracker` | 8a1eb0a | Key picked by the registered port grant (67d0caa) | +416.3 | 0 |
+| `ks_tracker` | `make syn-tracker` | 217a5de | Every line macro input from a flop (19cbc71, 217a5de) | +1,038.4 | 0 |
 
 The 462 failing endpoints of the soft decoder on d137a4c are the seven low
 write-address pins of the 66 `fakeregfile_128x64` macros of the APP (60) and
@@ -200,6 +203,19 @@ through the port select of the set index into `b_set_q` and the read address of
 its 32 macros. Commit 67d0caa picks the key by the registered port grant, so
 the input valids only enable the stage flops, and the tracker has met timing
 since.
+
+In layout the tracker then missed on paths into its line macros, whose
+clocks arrive after the flip-flops' (see the layout README). Commit 19cbc71
+splits the line memory into eight banks of one macro row each and registers
+every macro address, write data and enable, with the forwarding compare a
+stage ahead of those flops. Commit 217a5de keeps the enables inverted in
+flops that reset to one, because an ASAP7 flop with a reset has only a QN
+output and the enable pins otherwise hung on an inverter. In the netlist of
+217a5de each of the 4,608 data and enable pins of the 32 macros is driven by
+a flop (2,368) or a tie cell (2,240, the write masks and the unused data bits
+of the last macro column). This was read with an OpenSTA query by hand, which
+is not part of the flow. The worst path now runs from the row split setting
+(`cfg_i`) through the set index into the read enable flops (+1,038.4 ps).
 
 ### Hard decoder breakdown
 
