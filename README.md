@@ -182,10 +182,13 @@ insertion delay:
 | Recovery event pipeline (`ks_recovery_core`, 20 contexts) | 63e2a54 | 18,785 | 20,664 of 20,664 | 0 | +17.9 / +610.8 ps | +61.9 / +2.3 ps | pass |
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
-| Tracker, full size, first attempt | 63e2a54 | 15,975 | 17,922 of 17,922 | 0 | -40.1 / +816.3 ps | +92.7 / +5.2 ps | fail (setup, macro to macro) |
-| Tracker, full size, second attempt | 10b536e | 12,820 | 14,767 of 14,767 | 0 | -30.2 / +884.0 ps | +92.1 / -0.8 ps | fail (setup and hold, into the line macros) |
+| Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 
+The tracker's first two attempts with this port rule, on its RTL before
+19cbc71, missed setup at WC by 40.1 ps (63e2a54) and 30.2 ps (10b536e) on
+paths into its line macros, whose clocks arrive 100 to 250 ps after the
+flip-flops. Its third attempt drives every line macro input from a flop.
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
 before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
@@ -207,19 +210,17 @@ found by a probe or a review, with its reason.
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
 - Layout with this release's port rule is not closed. Recovery's event
-  pipeline, post-decode and stripe pass. The tracker failed both of its
-  attempts, each on paths into its line macros, whose clocks arrive 100 to
-  200 ps after the flip-flops. The first (63e2a54) missed setup at WC by
-  40.1 ps (273.4 ps in all) from one line macro to another. The second
-  (10b536e), with the macro clock pairing, missed setup at WC by 30.2 ps
-  (30.5 ps in all) and hold at BC by 0.8 ps, on paths from the request's set
-  register through the forwarding compare into a line macro, whose data
-  carries the hold buffers added against the macro clock skew. Profile (two
-  attempts, best -10.98 ps of hold at BC after global route, into the
-  column map macro at the end of a 470 ps clock wire) was stopped in
-  detailed routing each time because the time ran out, not on a failed
-  check. The registers have not been laid out, because at most two layouts
-  run at a time, each router needs up to 11.6 GB and a run takes two hours.
+  pipeline, post-decode, stripe and the tracker pass. The tracker passed on
+  its third and last attempt (217a5de) with +1.0 ps of hold at BC, into the
+  read enable of one line macro whose clock arrives 234 ps after the flop's
+  over a 316 ps wire from an upper tree buffer. The global route estimate of
+  that path was -10.3 ps, so a change to the tracker or to the flow can turn
+  it into a miss. Profile (two attempts, best -10.98 ps of hold at BC after
+  global route, into the column map macro at the end of a 470 ps clock wire)
+  was stopped in detailed routing each time because the time ran out, not on
+  a failed check. The registers have not been laid out, because at most two
+  layouts run at a time, each router needs up to about 12 GB and a run takes
+  one to two hours.
 - The soft decoder is not laid out in any form. Its worst paths after
   synthesis cross from its unload and write units into RAMs and the edge FIFO
   of its top module, which had 128,383 cells at its smallest setting

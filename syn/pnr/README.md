@@ -124,6 +124,7 @@ is built before the hook and so does not depend on it.
 |---|---|---|---|---|
 | `tracker`, first attempt | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
 | `tracker`, second attempt | 516 | 388.3 | 358.4 to 406.6 | not read |
+| `tracker`, third attempt | 843 | 413.8 | 370.2 to 454.6 | not read |
 | `stripe` | 2,550 | 378.7 | 353.5 to 407.7 | not read |
 | `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
@@ -155,7 +156,7 @@ only, by `make pnr-count`, and is not laid out.
 
 | Unit | Top | Parameters | Cells before layout | Counted on | Reason |
 |---|---|---|---|---|---|
-| `tracker` | `ks_tracker` | enterprise | 7,790 | 2afb9ed | |
+| `tracker` | `ks_tracker` | enterprise | 8,878 | 217a5de | |
 | `profile` | `ks_profile` | enterprise | 15,607 | d137a4c | |
 | `stripe` | `ks_stripe` | enterprise | 20,465 | 2afb9ed | |
 | `postdec` | `ks_postdec` | enterprise | 23,152 | d137a4c | |
@@ -242,7 +243,8 @@ cells).
 ## Results
 
 These runs use the port rule above and the RTL of this release for their
-unit. The figures of the finished runs come from `make pnr-report` after
+unit, except the first two tracker attempts, which hold the tracker before
+19cbc71. The figures of the finished runs come from `make pnr-report` after
 parasitic extraction of the routed block. Cells count every logic, buffer
 and tie cell, without fill and tap cells. Slack is in ps.
 
@@ -253,6 +255,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `stripe` | 10b536e | 20,698 | 8 | 10,220.4 | 26,447.9 | 21,724 of 21,724 | 0 | +578.3 / 0.0 | +81.4 / 0.0 | +1,197.3 / 0.0 | +14.1 / 0.0 | pass |
 | `tracker`, first attempt | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
+| `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -269,7 +272,7 @@ CRC's beat term register, and its worst hold path at BC from the write
 address copy of its queue into the queue's macro. It took 123 minutes, 93 of
 them in detailed routing, and its router peaked at 11.6 GB.
 
-The tracker failed in both attempts, each time on paths into the line
+The tracker failed its first two attempts, each time on paths into the line
 memory's macros. In the first attempt (63e2a54, before the macro clock
 pairing) five paths from one line macro to another through the forwarding
 logic into the write data of the line memory missed setup at WC. On the worst
@@ -288,11 +291,25 @@ data carries eight hold buffers (266 ps) added against that skew. One
 path from `b_set_q` into the write enable of another line macro misses hold
 at BC by 0.8 ps, where the macro clock arrives at 347.3 ps against 152.8 ps.
 The run took 114 minutes, 85 of them in detailed routing, and its router
-peaked at 11.0 GB. Both attempts are used, so the tracker stays a miss (see
-the known issues in the top-level README). Its macro clocks still arrive
-about 100 to 200 ps after the flip-flops, which a floorplan with room for a
-clock buffer beside each line macro, or a register stage between the
-forwarding compare and the line write data, would address.
+peaked at 11.0 GB.
+
+The third attempt (217a5de) lays out the tracker whose line macro inputs all
+come straight from flops (see the tracker rows in `syn/README.md`), and it
+passes. Its macro clocks still arrive late, so the repair after clock tree
+synthesis added 1,215 hold buffers, all on the flop to macro paths, with no
+setup violation in the way. The worst setup path at WC now runs from
+`b_set_q` through the bank select of the line read and the tag compare into
+the line write register (`write_line_q`, +487.9 ps), and no path ends at a
+macro. The worst hold path is at BC, from a read enable flop
+(`read_idle_q[2]`) through sixteen hold buffers into the read enable of the
+first macro of bank 2, whose clock arrives at 434.7 ps against 200.3 ps at
+the flop (+1.0 ps). That macro's clock pin hangs on an upper tree buffer
+over a 316 ps wire. The global route estimate of the same path was -10.3 ps
+after the last repair, so the margin depends on the extraction. The run took
+57 minutes, 16 of them before detailed routing and 38 in it (seven
+iterations, from 7,056 violations to none), and its router peaked at
+12,615,912 KB. It ran before the port fractions moved to `syn/ports.mk`
+(32c2135), with the same values in this `config.mk`.
 
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
