@@ -255,7 +255,7 @@ a closing line with no failed check and no assertion error in its log.
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads. ``bank_rate`` sends five soft reads in lockstep, one beat of each in turn, so that every strobe beat reads the banks of the write-backs ahead of it, with planes of one, two and three beats of seven strobes and one-beat planes of three strobes. Every write-back is held at most once and stops the beat at the head for at most the one cycle in which it lands, so the specification allows at most one such wait per beat. A read's next beat comes five beats later, after its own write-back has landed, so no beat waits on a pending row. Each shape therefore fails below 0.5 beats per offered cycle, and also on a cycle in which the channel offers no beat and on any read that is not compared in full. ``long_plane`` runs on both pool sizes and sends planes of 256, 257, 258, 400 and 700 beats, past the end of the 8-bit beat counter, in hard reads and in any strobe of soft reads whose planes are 1 to 152 beats long. Each such read must end with a wrong-length status only after its last beat and log its plane length error, while a clean read beside it is read back in full. ``release_wait`` runs on both pool sizes and fills the pool with held reads, so that slot requests wait. It then releases the contexts of two class heads, of a request between two others of its class, and of a head in the cycle in which one or two slots are freed. A withdrawn request must get no grant and no event, also in 2,000 idle cycles at the end with every slot free, the requests behind it must be granted in class order, and a later request of the same context must be granted and read back in full. A release in the cycle of a context's own request acts on the read before it, so that request must stand. It must be granted the one slot that the release frees, or wait on a full pool until a slot is freed
    * - ``dv/tracker``
      - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``
-     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. No answer may be offered before the third cycle after its lookup, and ``pipeline`` takes 200 lookups at one a cycle without backpressure and fails unless every answer comes in exactly that cycle. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
+     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. No answer may come sooner after its lookup than the specification's answer latency, and ``pipeline`` takes 200 lookups at one a cycle without backpressure and fails unless every answer comes with exactly that latency. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
