@@ -150,6 +150,7 @@ four rows are the requirements' four targets.
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
+| Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on 6315cf9 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.68% of branches; client 99.80%, 99.62%; 47 named cover points hit, on ba67bc8 | `make coverage` |
@@ -182,10 +183,11 @@ parasitics:
 | Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery` | 63e2a54 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
-| Profile | 15,607 | 27 | +735.2 ps | `make syn-profile` | 8a1eb0a |
+| Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
-| Registers | 28,812 | 0 | +1,202.5 ps | `make syn-regs` | 8a1eb0a |
+| Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
+| Encoder | 165,280 | 31 | +1,150.4 ps | `make syn-enc` | 557df57 |
 | Enterprise top, decoders, staging and recovery as black boxes | 115,139 | 73 | +550.4 ps | `make syn-enterprise-bb` | 63e2a54 |
 | Enterprise build whole, unit netlists linked into the top | 1,773,042 | 668 | +550.4 ps | `make syn-ent-link` | 63e2a54 |
 | Client build whole | 704,980 | 279 | +435.3 ps | `make syn-client` | 63e2a54 |
