@@ -698,19 +698,40 @@ inputs:
   unit is idle and its edge FIFO is empty, and a frame start discards the
   write-backs still due, as phase two does after an early stop.
 
+- Encoder codeword buffer: jobs offer their payload beats in job order, one
+  or two beats of which the last may be left unwritten, and one or two parity
+  beats, which may be offered from the cycle after the job's last payload beat
+  is first offered. The harness reads and releases only complete slots, in
+  slot order, and at most three jobs are open.
+- Encoder output and completion order: the harness queues every job for
+  completion and every job that passes for output, in creation order. Its
+  model of the codeword buffer fills the slots in job order and completes
+  them in fill order, with a plane of one or two one-bit beats, and frees a
+  slot when the output stage releases it. At most two jobs are open, or three
+  in the bounded run. Every ready is free.
+
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
 returns a descriptor after exactly the entries ahead of it). The FIFO proofs
 establish these at the depths and kinds used there (four-entry queues of flops
 and on a RAM). They use two-bit entries, and the FIFO control never looks at
 the data, so the result holds for wider entries. In simulation the same facts
-are checked as assertions of the pool and intake.
+are checked as assertions of the pool and intake. The encoder order proofs
+remove the FIFO checks of their two- and three-entry queues of flops instead,
+so that the CRC and tag fields drop out of the model, and ``fifo_flops2`` and
+``fifo_flops3`` prove those queues.
 
-Every proof is unbounded, and none is limited to a depth. Run times were
-measured with ``FORMAL_JOBS=2 make formal`` on a shared machine with a load
-average of about 25, where all proofs took 32 seconds together. Each planted
-fault is a deliberate test bug, applied once by hand to a copy of the RTL and
-never committed, and its proof failed on the property named.
+Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
+reset. With three jobs open neither ``abc pdr`` nor a deeper bounded run
+finished within a few minutes. Three open jobs are needed to reach a slot that
+is complete again while its previous codeword still waits for release, and
+``enc_order`` with two open jobs passes with the dispatch guard for that case
+removed. Run times were measured with ``FORMAL_JOBS=2 make formal`` on a
+shared machine with a load average of about 25, where all proofs took 32
+seconds together. The encoder proofs were timed later, on their own with
+``FORMAL_JOBS=2``. Each planted fault is a deliberate test bug, applied once
+by hand to a copy of the RTL and never committed, and its proof failed on the
+property named.
 
 .. list-table::
    :header-rows: 1
@@ -770,6 +791,36 @@ never committed, and its proof failed on the property named.
      - prove, ``smtbmc yices``, k-induction of depth 8
      - 20 s
      - yes: hazard check without the pending bit of the read word (``app_read_after_write_a``)
+   * - ``fifo_flops2``
+     - ``ks_fifo`` of flops, 2 entries of 2 bits
+     - As ``fifo_flops4``
+     - prove, ``abc pdr``
+     - 1 s
+     - not tried
+   * - ``fifo_flops3``
+     - ``ks_fifo`` of flops, 3 entries of 2 bits
+     - As ``fifo_flops4``
+     - prove, ``abc pdr``
+     - 1 s
+     - not tried
+   * - ``enc_buf``
+     - ``ks_enc_buf``, 1-bit beats, slots of 4 beats, 3 jobs open
+     - Each slot is owned exactly while it is not free, and the two owners differ. A payload beat starts only a free slot and continues only the slot its job owns. A parity beat goes only to the slot owned by the oldest job whose payload is whole. Only a complete slot is read or released, and only within its plane. The codeword in the slot read next is the oldest job's, with its length
+     - prove, ``abc pdr``
+     - 22 to 52 s
+     - yes: first payload beat into a slot that is not free (``start_free_slot_a``)
+   * - ``enc_order``
+     - ``ks_enc_out`` and ``ks_enc_cpl``, 1-bit beats, 2 jobs open
+     - Completions leave in job order, with DESC_ERROR, READ_ERROR or OK as each job's own, and each finish meets its job at the head of the completion order. Requests leave in order and never for a failed read. Each plane follows its request and has its job's length. The output stage dispatches the codeword of its own job, reads and releases only complete slots that it dispatched, and holds no more request credits than slots
+     - prove, ``abc pdr``
+     - 3 to 4 min
+     - yes: failed job finished ahead of the plane before it (``finish_in_turn_a``)
+   * - ``enc_order3``
+     - As ``enc_order``, 3 jobs open
+     - As ``enc_order``
+     - bmc to 14 cycles, ``abc bmc3``
+     - 42 to 57 s
+     - yes: complete slot dispatched twice (``dispatch_owner_a``)
 
 Mutants
 -------

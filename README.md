@@ -91,7 +91,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout and recovery finish queue testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table and the soft decoder's APP scoreboard at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard and the encoder's codeword buffer and output order at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
 | `make soft-speed` | The soft decoder's cycles per iteration alone |
 | `make accuracy` | Soft decoder frame errors against a NumPy float model, every frame decoded by the RTL (about an hour on 8 cores, outside CI) |
