@@ -115,7 +115,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout and recovery finish queue testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard and the encoder's codeword buffer and output order at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
@@ -350,8 +350,29 @@ found by a probe or a review, with its reason.
   decoder's lines for three and four sub-circulant passes, which it never
   makes.
 - The formal proofs run at small sizes (four slots and contexts, 32 lanes,
-  FIFOs of four and five entries) and take their inputs as constrained in the
-  test plan. Larger sizes are checked by the same assertions in simulation.
+  FIFOs of two to five entries, one-bit beats and two or three open program
+  jobs) and take their inputs as constrained in the test plan. Larger sizes
+  are checked by the same assertions in simulation. The encoder's completion
+  order is proved with two jobs open (`enc_order`) and only checked to a
+  depth of 14 cycles with three (`enc_order3`), because the unbounded proof
+  with three jobs did not finish in a few minutes. A slot dispatched twice
+  shows only with three jobs open.
+- The encoder is 165,280 cells after synthesis (`make syn-enc`), so it is
+  laid out only as its CRC stage (`ks_enc_crc`), which holds its worst
+  synthesis paths. The RAM macro versions of its codeword buffer and input
+  FIFO are not simulated, as for every other RAM wrapper.
+- The enterprise top, linked and client synthesis rows were not taken again
+  with the encoder inside, because the linked timing (8.9 GB) and the client
+  synthesis do not run beside a layout, and a layout ran through this
+  release's work.
+- Program descriptor cause 2 (die out of range) cannot be reached in the
+  enterprise build, whose 128 dies fill the 7-bit die field. The top-level
+  test `program_desc_error` checks it on the client build only.
+- The gate-level wrapper carries the program ports, but `make gate` was not
+  run again, so no program job has run on a netlist.
+- A program descriptor is still accepted in the cycle after the encoder sees
+  `CONTROL.ENABLE` clear, because `pdesc_ready_o` is a flop, as
+  `desc_ready_o` is.
 - Mutant row m24 is waived without a kill or a proof: it changes PRDATA only
   while PREADY is low, which APB4 leaves undefined, and eqy does not prove it
   equivalent. Rows m06, m32, m33 and m35 left the table because their lines
