@@ -654,12 +654,132 @@ last column names some of them.
      - Encoder unit ``read_errors``
    * - ``ks_enc.slots_full_c``
      - Encoder
-     - Both codeword slots are owned
+     - Both codeword slots hold a complete codeword
      - Encoder unit ``backpressure``, ``random``
    * - ``ks_enc.request_held_c``
      - Encoder
      - A program request is held by backpressure
      - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_intake.cause_die_c``
+     - Encoder
+     - A descriptor is refused with cause 2, a die at or above ``NUM_DIES``
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``, client build only
+   * - ``ks_enc_intake.cause_align_c``
+     - Encoder
+     - A descriptor is refused with cause 3, a source address off a 32-byte boundary
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.cause_profile_c``
+     - Encoder
+     - A descriptor is refused with cause 1, a profile that is not valid
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.cause_encodable_c``
+     - Encoder
+     - A descriptor is refused with cause 5, a valid profile that is not encodable
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.empty_data_c``
+     - Encoder
+     - A job whose data part is empty is accepted, so nothing is read for it
+     - Encoder unit ``boundary``, top-level ``program_boundary``
+   * - ``ks_enc_crc.crc_wait_c``
+     - Encoder
+     - The beat that carries the CRC waits for the CRC of its job
+     - Encoder unit ``reset``, ``read_errors``
+   * - ``ks_enc_crc.straddle_c``
+     - Encoder
+     - The CRC of a job straddles two payload beats
+     - Encoder unit ``random``, ``boundary``, top-level ``program_boundary``
+   * - ``ks_enc_crc.failed_job_c``
+     - Encoder
+     - The last beat of a job with a failed read leaves the CRC stage marked failed
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_buf.both_full_c``
+     - Encoder
+     - Both codeword slots are owned
+     - Encoder unit ``random``, ``backpressure``
+   * - ``ks_enc_buf.both_complete_c``
+     - Encoder
+     - Both codeword slots hold a complete codeword
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_buf.parity_blocks_payload_c``
+     - Encoder
+     - A payload beat waits because a parity beat is written in the same cycle
+     - Encoder unit ``stream``, ``throughput``
+   * - ``ks_enc_out.request_held_c``
+     - Encoder
+     - A program request is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_out.request_during_plane_c``
+     - Encoder
+     - A program request leaves while the plane before it is being sent
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_out.read_error_drop_c``
+     - Encoder
+     - A codeword whose read failed is dropped from its slot without a request or a beat
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_out.planes_back_to_back_c``
+     - Encoder
+     - A plane starts in the cycle after the plane before it ends
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_cpl.cpl_held_c``
+     - Encoder
+     - A program completion is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_cpl.release_held_c``
+     - Encoder
+     - A profile release is held by the profile unit
+     - Encoder unit ``slow_ports``, ``random``
+   * - ``ks_enc_cpl.read_error_cpl_c``
+     - Encoder
+     - A READ_ERROR completion is queued
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_map.two_profiles_c``
+     - Encoder
+     - Both column map copies are valid and hold different profiles
+     - Encoder unit ``reset``, ``random``
+   * - ``ks_enc_map.hit_other_c``
+     - Encoder
+     - A job uses the column map copy that was not used last
+     - Encoder datapath ``alternate``, encoder unit ``read_errors``
+   * - ``ks_enc_map.refill_c``
+     - Encoder
+     - A column map fetch replaces a valid copy
+     - Encoder unit ``random``, encoder datapath ``generated``
+   * - ``ks_enc_gear.straddle_last_c``
+     - Encoder
+     - The last payload column straddles two payload beats
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_gear.beat_aligned_end_c``
+     - Encoder
+     - The last payload column ends on a beat boundary (K mod 256 = 0)
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_acc.full_degree_c``
+     - Encoder
+     - A payload column has a circulant in each of the 12 block rows
+     - Encoder unit ``random``, encoder datapath ``random``
+   * - ``ks_enc_acc.back_to_back_c``
+     - Encoder
+     - The first column of a job lands while the lambdas of the job before still wait for the solver
+     - Encoder unit ``stream``, encoder datapath ``each``
+   * - ``ks_enc_solve.shift_b_zero_c``
+     - Encoder
+     - A job with shift b = 0
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_solve.emit_stalled_c``
+     - Encoder
+     - A parity column is held by the packer
+     - Encoder datapath ``each``, ``alternate``
+   * - ``ks_enc_pack.merge_c``
+     - Encoder
+     - The first parity beat is merged with payload bits of the last payload beat
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_pack.aligned_c``
+     - Encoder
+     - The first parity beat holds no payload bit (K mod 256 = 0)
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_pack.flush_c``
+     - Encoder
+     - The last parity column ends past a beat boundary, so its carry leaves as a beat of its own
+     - Encoder datapath ``generated``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
@@ -737,6 +857,10 @@ alone, so they are not listed.
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
+   * - ``ks_enc_intake.sv`` lines 123 and 124, enterprise build only
+     - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
+   * - ``ks_enc_solve.sv`` line 111
+     - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
 
 Formal proofs
 -------------
