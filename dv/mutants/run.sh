@@ -69,10 +69,16 @@ seed_of() {
     stripe) seed=301 ;;
     regs) seed=301 ;;
     member_path) seed=401 ;;
-    top | profile | timer)
+    top | profile | timer | enc_core)
       script=$tree/dv/$suite/run.sh
       [[ $suite == timer ]] && script=$tree/dv/recovery/run.sh
+      [[ $suite == enc_core ]] && script=$tree/dv/enc/run_core.sh
       seed=$(grep -oE "\"$test [0-9]+\"" "$script" | grep -oE '[0-9]+' | head -n 1)
+      ;;
+    enc)
+      # Count from 600 in the order of the suite's test list, as its script does
+      seed=$(sed -n '/^all_tests=(/,/)/p' "$tree/dv/enc/run.sh" | sed -e 's/all_tests=//' |
+        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 600 + NR }')
       ;;
     staging)
       seed=$(grep -E '^ent_tests=' -A 2 "$tree/dv/staging/run.sh" | grep -oE "\"$test [0-9]+\"" |
@@ -177,6 +183,20 @@ build_model() {
         rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv \
         rtl/profile/ks_profile_parity.sv rtl/profile/ks_profile_use.sv dv/lib/ks_unit_tb_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv --top-module tb_regs_header
+      ;;
+    enc)
+      mapfile -t enc_rtl < <(grep -E '^rtl/enc/' rtl/ks_ldpc_ent.f)
+      verilator "${vflags[@]}" -Irtl/lib -GMAX_Z=256 -GNUM_DIES=128 rtl/ks_pkg.sv rtl/lib/*.sv \
+        "${enc_rtl[@]}" dv/ref/ks_ref_code_pkg.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv \
+        dv/enc/tb_enc.sv --top-module tb_enc
+      ;;
+    enc_core)
+      verilator "${vflags[@]}" -Irtl/lib -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv \
+        rtl/lib/ks_fifo.sv rtl/lib/ks_cshift.sv rtl/enc/ks_enc_core_pkg.sv rtl/enc/ks_enc_map.sv \
+        rtl/enc/ks_enc_gear.sv rtl/enc/ks_enc_acc.sv rtl/enc/ks_enc_solve.sv \
+        rtl/enc/ks_enc_pack.sv rtl/enc/ks_enc_core.sv dv/ref/ks_ref_code_pkg.sv \
+        dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/lib/ks_tb_stream_source.sv \
+        dv/enc/tb_enc_core.sv --top-module tb_enc_core
       ;;
     timer)
       verilator "${vflags[@]}" -Irtl/lib -GNUM_CTX=6 rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv \
