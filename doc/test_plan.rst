@@ -1059,11 +1059,19 @@ the number of cores:
    * - ``timer``
      - ``dv/recovery/tb_recovery_timer.sv``
      - 6 contexts
+   * - ``enc``
+     - ``dv/enc/tb_enc.sv``
+     - ``MAX_Z`` = 256, 128 dies
+   * - ``enc_core``
+     - ``dv/enc/tb_enc_core.sv``
+     - ``MAX_Z`` = 256
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
 
-The seeds are those of each suite's own run script. A top-level row stops at
+The seeds are those of each suite's own run script, and the encoder unit
+testbench counts its seeds from 600 in the order of its test list, as its run
+script does. A top-level row stops at
 three times its test's unmutated cycle count, plus 200,000 cycles.
 
 The read timeout sweep testbench, ``dv/recovery/tb_recovery_timer.sv``, was
@@ -1109,12 +1117,24 @@ cores. After that run m33 and m35 left the table. The clean-clone run of
 other rows and reported m24 as waived, with ``make mutants`` taking 676 s. The
 run time of ``make mutants`` on 8 idle cores was not measured.
 
-m24 is the only waiver. It resets the read data register to all ones instead
+The four encoder rows m37 to m40 were drawn later with ``draw.py --add 4
+--units enc`` and run alone with ``dv/mutants/run.sh build/mutants m37 m38 m39
+m40`` on 4 cores (85 s). Each row's test is the shortest test of its suite that
+kills it, found by running the row against every test of the suite.
+
+m24 and m38 are the two waivers. m24 resets the read data register to all ones instead
 of zero, so PRDATA differs only while PREADY is low, in reset and in the first
 cycle after it. APB4 leaves PRDATA undefined there and the specification gives
 it no value, so no test can expect one. An eqy run on ``ks_regs`` at its
 default parameters leaves the partition of this register unproved, because its
 reset value differs, so the row is not claimed equivalent.
+
+m38 changes the reset value of ``length_q`` in ``ks_enc_out``, state of the
+plane length check inside ``ifndef KS_ASSERT_OFF``. Synthesis never reads the
+line, and the check reads only entries that a request wrote after reset, so no
+test can see the change. It survives every encoder unit test. An eqy run of
+``ks_enc_out`` against the mutated copy, read as synthesis reads it, proved
+the two equivalent.
 
 .. list-table:: Deliberate test bugs of the mutant table and their results
    :header-rows: 1
@@ -1364,6 +1384,34 @@ reset value differs, so the row is not claimed equivalent.
      - datapath
      - ``stripe:random``
      - Killed by a check
+   * - m37
+     - enc
+     - ``ks_enc_solve.sv``
+     - stuck
+     - datapath
+     - ``enc_core:reload``
+     - Killed by a check
+   * - m38
+     - enc
+     - ``ks_enc_out.sv``
+     - stuck
+     - datapath
+     - ``enc:random``
+     - Survived, waived (proved equivalent by eqy)
+   * - m39
+     - enc
+     - ``ks_enc_intake.sv``
+     - add-sub
+     - control
+     - ``enc:reload``
+     - Killed by an assertion
+   * - m40
+     - enc
+     - ``ks_enc_core.sv``
+     - and-or
+     - control
+     - ``enc_core:reload``
+     - Killed by an assertion
 
 Gate-level check
 ----------------
