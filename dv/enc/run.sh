@@ -61,7 +61,9 @@ done
 # Compare the reference encoder with every generated codeword
 if [[ ${status[0]} -eq 0 && -x $build/ref/tb_ref_enc ]]; then
   echo "== reference encoder self-test"
-  timeout 300 "$build/ref/tb_ref_enc" +cases=dv/tests/cases > "$build/ref.log" 2>&1
+  # Keep its empty coverage data out of the working folder and the cov folder
+  timeout 300 "$build/ref/tb_ref_enc" +cases=dv/tests/cases \
+    +verilator+coverage+file+"$build/ref/coverage.dat" > "$build/ref.log" 2>&1
   rc=$?
   grep -E "profiles, .* re-encoded" "$build/ref.log" | sed 's/^/  /'
   record ref_enc $rc "$build/ref.log"
