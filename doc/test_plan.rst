@@ -409,11 +409,12 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from the ``make test`` and ``make coverage`` of a
-clean-clone ``.ci/run`` on ba67bc8 (5,869 checks passed, no test failing
-outside ``dv/top/known_failing.txt``). The ``valley_start`` test and the
-finish queue testbench are part of that run. Each top-level test is limited to 900 s of CPU
-time, so a loaded machine does not cut a run short.
+The figures below come from ``CORES=4 make test`` and ``make coverage`` in a
+working copy of 3bab059, which holds the encoder. The run ended with 6,714
+passed and 0 failed, and no test failed outside ``dv/top/known_failing.txt``. The ``valley_start`` test,
+the finish queue testbench and both encoder testbenches are part of that run.
+Each top-level test is limited to 900 s of CPU time, so a loaded machine does
+not cut a run short.
 
 .. list-table::
    :header-rows: 1
@@ -424,13 +425,13 @@ time, so a loaded machine does not cut a run short.
      - Excluded lines
      - Excluded branches
    * - Enterprise
-     - 4,594 of 4,598 (99.91 %)
-     - 1,572 of 1,577 (99.68 %)
+     - 5,318 of 5,323 (99.91 %)
+     - 1,892 of 1,895 (99.84 %)
      - 75
      - 13
    * - Client
-     - 4,591 of 4,600 (99.80 %)
-     - 1,571 of 1,577 (99.62 %)
+     - 5,322 of 5,325 (99.94 %)
+     - 1,892 of 1,895 (99.84 %)
      - 73
      - 13
 
@@ -834,11 +835,7 @@ reported by ``make coverage`` without failing it.
 
 The lines and branches below stay uncovered in the run of ``make test``
 measured under `Coverage results`_, in both builds unless noted. They are real
-behaviours without a test unless the reason says otherwise. That run also left
-``ks_postdec.sv`` lines 320 and 321 and ``ks_regs_log.sv`` line 112 uncovered.
-The top-level tests ``stripe_verdicts`` and ``log_saturate``, added after it,
-reach them in both builds, as read from the coverage data of those two tests
-alone, so they are not listed.
+behaviours without a test unless the reason says otherwise.
 
 .. list-table::
    :header-rows: 1
