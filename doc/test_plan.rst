@@ -1117,11 +1117,12 @@ run time of ``make mutants`` on 8 idle cores was not measured.
 The four encoder rows m37 to m40 were drawn later with ``draw.py --add 4
 --units enc`` and run alone with ``dv/mutants/run.sh build/mutants m37 m38 m39
 m40`` on 4 cores (85 s). Each row's test is the shortest test of its suite that
-kills it, found by running the row against every test of the suite.
+kills it, found by running the row against every test of the suite. The
+whole table has not been run again since these rows were added.
 
-m24 and m38 are the two waivers. m24 resets the read data register to all ones instead
-of zero, so PRDATA differs only while PREADY is low, in reset and in the first
-cycle after it. APB4 leaves PRDATA undefined there and the specification gives
+m24 and m38 are the two waivers. m24 resets the read data register to all ones
+instead of zero, so PRDATA differs only while PREADY is low, in reset and in
+the first cycle after it. APB4 leaves PRDATA undefined there and the specification gives
 it no value, so no test can expect one. An eqy run on ``ks_regs`` at its
 default parameters leaves the partition of this register unproved, because its
 reset value differs, so the row is not claimed equivalent.
