@@ -1117,8 +1117,10 @@ run time of ``make mutants`` on 8 idle cores was not measured.
 The four encoder rows m37 to m40 were drawn later with ``draw.py --add 4
 --units enc`` and run alone with ``dv/mutants/run.sh build/mutants m37 m38 m39
 m40`` on 4 cores (85 s). Each row's test is the shortest test of its suite that
-kills it, found by running the row against every test of the suite. The
-whole table has not been run again since these rows were added.
+kills it, found by running the row against every test of the suite. A full
+``MUTANT_CORES=4 make mutants`` on b35dd5b, without ccache and beside other
+builds (load average about 7 on 8 cores), killed 34 rows and reported m24 and
+m38 as waived in 806 s, of which 224 s were the unmutated builds and tests.
 
 m24 and m38 are the two waivers. m24 resets the read data register to all ones
 instead of zero, so PRDATA differs only while PREADY is low, in reset and in
