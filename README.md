@@ -115,7 +115,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout and recovery finish queue testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table and the soft decoder's APP scoreboard at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
@@ -149,9 +149,9 @@ requirements' four targets.
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.68% of branches; client 99.80%, 99.62%; 47 named cover points hit, on ba67bc8 | `make coverage` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.84% of branches; client 99.94%, 99.84%; 82 named cover points hit, on 3bab059 | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 32 rows: 31 killed (three by the cycle watchdog), m24 waived | `make mutants` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 36 rows: 34 killed (three by the cycle watchdog), m24 and m38 waived, on b35dd5b | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -330,11 +330,12 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Six uncovered places are
-  listed as gaps in the test plan, three of them (a default arm of the intake,
-  a staging request for no slots and the default arm of the register write
-  decode) unreachable in the block and the others without a test that reaches
-  them. Four kinds of place are
+  stripe unit is always ready in the block. Eight uncovered places are
+  listed as gaps in the test plan, five of them (a default arm of the intake,
+  a staging request for no slots, the default arm of the register write
+  decode, the encoder solver's default arm and, in the enterprise build, the
+  encoder's die check) unreachable in the block and the others without a test
+  that reaches them. Four kinds of place are
   excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
   functions that run only at elaboration, the hard decoder's arms that end in
   a return (Verilator never counts them), default arms of cases that name
@@ -346,7 +347,10 @@ found by a probe or a review, with its reason.
   test plan. Larger sizes are checked by the same assertions in simulation.
 - Mutant row m24 is waived without a kill or a proof: it changes PRDATA only
   while PREADY is low, which APB4 leaves undefined, and eqy does not prove it
-  equivalent. Rows m06, m32, m33 and m35 left the table because their lines
+  equivalent. Mutant row m38 is waived as well: it changes the reset value
+  of plane length check state that synthesis never reads, which no test can
+  see, and eqy proves the synthesized `ks_enc_out` unchanged. Rows m06, m32,
+  m33 and m35 left the table because their lines
   are gone (m33 with the split of the stripe unit into `ks_stripe` and
   `ks_stripe_members`, m35 with the tracker's registered ready outputs).
   Seven rows are caught only by top-level tests: the profile rows m16, m18,
