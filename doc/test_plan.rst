@@ -843,7 +843,7 @@ behaviours without a test unless the reason says otherwise.
    * - Place
      - What is not reached
    * - ``ks_recovery_step.sv`` lines 351 to 355, client build only
-     - A failed decode of a member context that the stripe unit has already stopped
+     - A failed decode of a member context that the stripe unit has already stopped. In the run under `Coverage results`_ the client build counts these lines as hit, but only in the top-level test ``program_reset``, which starts no stripe job. The hit is therefore taken to be an evaluation of the combinational block on state that no job owns, around a reset, and not the behaviour. This was not traced further
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
