@@ -409,11 +409,12 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from the ``make test`` and ``make coverage`` of a
-clean-clone ``.ci/run`` on ba67bc8 (5,869 checks passed, no test failing
-outside ``dv/top/known_failing.txt``). The ``valley_start`` test and the
-finish queue testbench are part of that run. Each top-level test is limited to 900 s of CPU
-time, so a loaded machine does not cut a run short.
+The figures below come from ``CORES=4 make test`` and ``make coverage`` in a
+working copy of 3bab059, which holds the encoder. The run ended with 6,714
+passed and 0 failed, and no test failed outside ``dv/top/known_failing.txt``. The ``valley_start`` test,
+the finish queue testbench and both encoder testbenches are part of that run.
+Each top-level test is limited to 900 s of CPU time, so a loaded machine does
+not cut a run short.
 
 .. list-table::
    :header-rows: 1
@@ -424,13 +425,13 @@ time, so a loaded machine does not cut a run short.
      - Excluded lines
      - Excluded branches
    * - Enterprise
-     - 4,594 of 4,598 (99.91 %)
-     - 1,572 of 1,577 (99.68 %)
+     - 5,318 of 5,323 (99.91 %)
+     - 1,892 of 1,895 (99.84 %)
      - 75
      - 13
    * - Client
-     - 4,591 of 4,600 (99.80 %)
-     - 1,571 of 1,577 (99.62 %)
+     - 5,322 of 5,325 (99.94 %)
+     - 1,892 of 1,895 (99.84 %)
      - 73
      - 13
 
@@ -654,12 +655,132 @@ last column names some of them.
      - Encoder unit ``read_errors``
    * - ``ks_enc.slots_full_c``
      - Encoder
-     - Both codeword slots are owned
+     - Both codeword slots hold a complete codeword
      - Encoder unit ``backpressure``, ``random``
    * - ``ks_enc.request_held_c``
      - Encoder
      - A program request is held by backpressure
      - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_intake.cause_die_c``
+     - Encoder
+     - A descriptor is refused with cause 2, a die at or above ``NUM_DIES``
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``, client build only
+   * - ``ks_enc_intake.cause_align_c``
+     - Encoder
+     - A descriptor is refused with cause 3, a source address off a 32-byte boundary
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.cause_profile_c``
+     - Encoder
+     - A descriptor is refused with cause 1, a profile that is not valid
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.cause_encodable_c``
+     - Encoder
+     - A descriptor is refused with cause 5, a valid profile that is not encodable
+     - Encoder unit ``desc_error``, top-level ``program_desc_error``
+   * - ``ks_enc_intake.empty_data_c``
+     - Encoder
+     - A job whose data part is empty is accepted, so nothing is read for it
+     - Encoder unit ``boundary``, top-level ``program_boundary``
+   * - ``ks_enc_crc.crc_wait_c``
+     - Encoder
+     - The beat that carries the CRC waits for the CRC of its job
+     - Encoder unit ``reset``, ``read_errors``
+   * - ``ks_enc_crc.straddle_c``
+     - Encoder
+     - The CRC of a job straddles two payload beats
+     - Encoder unit ``random``, ``boundary``, top-level ``program_boundary``
+   * - ``ks_enc_crc.failed_job_c``
+     - Encoder
+     - The last beat of a job with a failed read leaves the CRC stage marked failed
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_buf.both_full_c``
+     - Encoder
+     - Both codeword slots are owned
+     - Encoder unit ``random``, ``backpressure``
+   * - ``ks_enc_buf.both_complete_c``
+     - Encoder
+     - Both codeword slots hold a complete codeword
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_buf.parity_blocks_payload_c``
+     - Encoder
+     - A payload beat waits because a parity beat is written in the same cycle
+     - Encoder unit ``stream``, ``throughput``
+   * - ``ks_enc_out.request_held_c``
+     - Encoder
+     - A program request is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_out.request_during_plane_c``
+     - Encoder
+     - A program request leaves while the plane before it is being sent
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_out.read_error_drop_c``
+     - Encoder
+     - A codeword whose read failed is dropped from its slot without a request or a beat
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_out.planes_back_to_back_c``
+     - Encoder
+     - A plane starts in the cycle after the plane before it ends
+     - Encoder unit ``random``, ``stream``
+   * - ``ks_enc_cpl.cpl_held_c``
+     - Encoder
+     - A program completion is held by backpressure
+     - Encoder unit ``backpressure``, ``random``
+   * - ``ks_enc_cpl.release_held_c``
+     - Encoder
+     - A profile release is held by the profile unit
+     - Encoder unit ``slow_ports``, ``random``
+   * - ``ks_enc_cpl.read_error_cpl_c``
+     - Encoder
+     - A READ_ERROR completion is queued
+     - Encoder unit ``read_errors``, top-level ``program_read_error``
+   * - ``ks_enc_map.two_profiles_c``
+     - Encoder
+     - Both column map copies are valid and hold different profiles
+     - Encoder unit ``reset``, ``random``
+   * - ``ks_enc_map.hit_other_c``
+     - Encoder
+     - A job uses the column map copy that was not used last
+     - Encoder datapath ``alternate``, encoder unit ``read_errors``
+   * - ``ks_enc_map.refill_c``
+     - Encoder
+     - A column map fetch replaces a valid copy
+     - Encoder unit ``random``, encoder datapath ``generated``
+   * - ``ks_enc_gear.straddle_last_c``
+     - Encoder
+     - The last payload column straddles two payload beats
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_gear.beat_aligned_end_c``
+     - Encoder
+     - The last payload column ends on a beat boundary (K mod 256 = 0)
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_acc.full_degree_c``
+     - Encoder
+     - A payload column has a circulant in each of the 12 block rows
+     - Encoder unit ``random``, encoder datapath ``random``
+   * - ``ks_enc_acc.back_to_back_c``
+     - Encoder
+     - The first column of a job lands while the lambdas of the job before still wait for the solver
+     - Encoder unit ``stream``, encoder datapath ``each``
+   * - ``ks_enc_solve.shift_b_zero_c``
+     - Encoder
+     - A job with shift b = 0
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_solve.emit_stalled_c``
+     - Encoder
+     - A parity column is held by the packer
+     - Encoder datapath ``each``, ``alternate``
+   * - ``ks_enc_pack.merge_c``
+     - Encoder
+     - The first parity beat is merged with payload bits of the last payload beat
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_pack.aligned_c``
+     - Encoder
+     - The first parity beat holds no payload bit (K mod 256 = 0)
+     - Encoder unit ``random``, encoder datapath ``each``
+   * - ``ks_enc_pack.flush_c``
+     - Encoder
+     - The last parity column ends past a beat boundary, so its carry leaves as a beat of its own
+     - Encoder datapath ``generated``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
@@ -714,11 +835,7 @@ reported by ``make coverage`` without failing it.
 
 The lines and branches below stay uncovered in the run of ``make test``
 measured under `Coverage results`_, in both builds unless noted. They are real
-behaviours without a test unless the reason says otherwise. That run also left
-``ks_postdec.sv`` lines 320 and 321 and ``ks_regs_log.sv`` line 112 uncovered.
-The top-level tests ``stripe_verdicts`` and ``log_saturate``, added after it,
-reach them in both builds, as read from the coverage data of those two tests
-alone, so they are not listed.
+behaviours without a test unless the reason says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -726,7 +843,7 @@ alone, so they are not listed.
    * - Place
      - What is not reached
    * - ``ks_recovery_step.sv`` lines 351 to 355, client build only
-     - A failed decode of a member context that the stripe unit has already stopped
+     - A failed decode of a member context that the stripe unit has already stopped. In the run under `Coverage results`_ the client build counts these lines as hit, but only in the top-level test ``program_reset``, which starts no stripe job. The hit is therefore taken to be an evaluation of the combinational block on state that no job owns, around a reset, and not the behaviour. This was not traced further
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
@@ -737,6 +854,10 @@ alone, so they are not listed.
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
+   * - ``ks_enc_intake.sv`` lines 123 and 124, enterprise build only
+     - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
+   * - ``ks_enc_solve.sv`` line 111
+     - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
 
 Formal proofs
 -------------
@@ -986,11 +1107,19 @@ the number of cores:
    * - ``timer``
      - ``dv/recovery/tb_recovery_timer.sv``
      - 6 contexts
+   * - ``enc``
+     - ``dv/enc/tb_enc.sv``
+     - ``MAX_Z`` = 256, 128 dies
+   * - ``enc_core``
+     - ``dv/enc/tb_enc_core.sv``
+     - ``MAX_Z`` = 256
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
 
-The seeds are those of each suite's own run script. A top-level row stops at
+The seeds are those of each suite's own run script, and the encoder unit
+testbench counts its seeds from 600 in the order of its test list, as its run
+script does. A top-level row stops at
 three times its test's unmutated cycle count, plus 200,000 cycles.
 
 The read timeout sweep testbench, ``dv/recovery/tb_recovery_timer.sv``, was
@@ -1036,12 +1165,27 @@ cores. After that run m33 and m35 left the table. The clean-clone run of
 other rows and reported m24 as waived, with ``make mutants`` taking 676 s. The
 run time of ``make mutants`` on 8 idle cores was not measured.
 
-m24 is the only waiver. It resets the read data register to all ones instead
-of zero, so PRDATA differs only while PREADY is low, in reset and in the first
-cycle after it. APB4 leaves PRDATA undefined there and the specification gives
+The four encoder rows m37 to m40 were drawn later with ``draw.py --add 4
+--units enc`` and run alone with ``dv/mutants/run.sh build/mutants m37 m38 m39
+m40`` on 4 cores (85 s). Each row's test is the shortest test of its suite that
+kills it, found by running the row against every test of the suite. A full
+``MUTANT_CORES=4 make mutants`` on b35dd5b, without ccache and beside other
+builds (load average about 7 on 8 cores), killed 34 rows and reported m24 and
+m38 as waived in 806 s, of which 224 s were the unmutated builds and tests.
+
+m24 and m38 are the two waivers. m24 resets the read data register to all ones
+instead of zero, so PRDATA differs only while PREADY is low, in reset and in
+the first cycle after it. APB4 leaves PRDATA undefined there and the specification gives
 it no value, so no test can expect one. An eqy run on ``ks_regs`` at its
 default parameters leaves the partition of this register unproved, because its
 reset value differs, so the row is not claimed equivalent.
+
+m38 changes the reset value of ``length_q`` in ``ks_enc_out``, state of the
+plane length check inside ``ifndef KS_ASSERT_OFF``. Synthesis never reads the
+line, and the check reads only entries that a request wrote after reset, so no
+test can see the change. It survives every encoder unit test. An eqy run of
+``ks_enc_out`` against the mutated copy, read as synthesis reads it, proved
+the two equivalent.
 
 .. list-table:: Deliberate test bugs of the mutant table and their results
    :header-rows: 1
@@ -1291,6 +1435,34 @@ reset value differs, so the row is not claimed equivalent.
      - datapath
      - ``stripe:random``
      - Killed by a check
+   * - m37
+     - enc
+     - ``ks_enc_solve.sv``
+     - stuck
+     - datapath
+     - ``enc_core:reload``
+     - Killed by a check
+   * - m38
+     - enc
+     - ``ks_enc_out.sv``
+     - stuck
+     - datapath
+     - ``enc:random``
+     - Survived, waived (proved equivalent by eqy)
+   * - m39
+     - enc
+     - ``ks_enc_intake.sv``
+     - add-sub
+     - control
+     - ``enc:reload``
+     - Killed by an assertion
+   * - m40
+     - enc
+     - ``ks_enc_core.sv``
+     - and-or
+     - control
+     - ``enc_core:reload``
+     - Killed by an assertion
 
 Gate-level check
 ----------------
