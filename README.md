@@ -211,6 +211,7 @@ insertion delay:
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
+| Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
 The tracker's first two attempts with this port rule, on its RTL before
 19cbc71, missed setup at WC by 40.1 ps (63e2a54) and 30.2 ps (10b536e) on
@@ -219,10 +220,13 @@ flip-flops. Its third attempt drives every line macro input from a flop.
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
 before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
-The registers have not been laid out. The soft decoder has no
-sub-block that holds its worst paths under 40,000 cells, and the hard decoder
-and staging, each with more than 900 ps to spare before placement, are not
-laid out.
+The registers have not been laid out. The encoder's CRC stage was not laid
+out, because on its own its job input reaches its ready outputs through
+both port budgets with +168.5 ps before placement, less than the units
+above lost on their way to a routed block (see `syn/pnr/README.md`). The
+soft decoder has no sub-block that holds its worst paths under 40,000
+cells, and the hard decoder and staging, each with more than 900 ps to spare
+before placement, are not laid out.
 
 ## Known issues
 
@@ -247,7 +251,12 @@ found by a probe or a review, with its reason.
   was stopped in detailed routing each time because the time ran out, not on
   a failed check. The registers have not been laid out, because at most two
   layouts run at a time, each router needs up to about 12 GB and a run takes
-  one to two hours.
+  one to two hours. The encoder's CRC stage (`ks_enc_crc`) is not laid out.
+  Alone, it has a path from its job input to its ready outputs that carries
+  both port budgets, with +168.5 ps before placement, while the units laid
+  out lost 289 to 551 ps of setup slack between synthesis and the routed
+  block. Inside the encoder that path starts and ends at FIFOs and is not
+  among its ten worst.
 - The soft decoder is not laid out in any form. Its worst paths after
   synthesis cross from its unload and write units into RAMs and the edge FIFO
   of its top module, which had 128,383 cells at its smallest setting

@@ -6,10 +6,11 @@ stock OpenROAD flow scripts. Every unit uses the same `config.mk` and
 module, sources, top-level parameters, core utilization and placement
 density. Its `layout` column says whether `make pnr` lays the row out (`yes`)
 or `make pnr-count` only counts it (`no`). Units under about 40,000 cells are
-laid out at the enterprise build's sizes. Recovery is far larger, so the
-module that holds its worst synthesis paths is laid out on its own with its
-RAMs. The soft decoder's worst paths lie in its top module, which no setting
-brings under that size, and the hard decoder and staging are not laid out.
+laid out at the enterprise build's sizes. Recovery and the encoder are far
+larger, so for each the module that holds its worst synthesis paths is the
+unit that is laid out, with its RAMs. The soft decoder's worst paths lie in
+its top module, which no setting brings under that size, and the hard decoder
+and staging are not laid out.
 
 You need the OpenROAD flow scripts with `FLOW_HOME` pointing at their `flow`
 folder, and Python 3.
@@ -18,7 +19,7 @@ folder, and Python 3.
 
 | Target | What it runs |
 |---|---|
-| `make pnr` | The rows of `units.txt` marked `yes` under `layout` (tracker, profile, stripe, postdec, intake, regs and recovery_core_16), one at a time in table order, then the result table |
+| `make pnr` | The rows of `units.txt` marked `yes` under `layout` (tracker, profile, stripe, postdec, intake, regs, enc_crc and recovery_core_16), one at a time in table order, then the result table |
 | `make pnr PNR_UNITS="tracker profile"` | The named units only |
 | `make pnr-report` | The result table of the runs already in the build folder, for the same units |
 | `make pnr-count` | The flow's synthesis step alone, and the cell and macro count of every row of `units.txt` |
@@ -148,20 +149,24 @@ macros counted as cells, on the commit named in each row. Layout adds buffers
 and tie cells to this count. The RAM FIFO address copies (e67eef4) reach
 stripe and intake after their counts, and on e79d039 `make syn-stripe` gives
 19,662 cells and `make syn-intake` 23,665. The reduced recovery, staging and
-soft decoder rows also predate this release's changes to those units. None
-of these rows has been counted again. The full-size figures in the last column
-come from `make syn-<unit>` (commits in `syn/README.md`), except that of
-`recovery_core_16`, which is the count of the last row. That row is counted
-only, by `make pnr-count`, and is not laid out.
+soft decoder rows also predate this release's changes to those units, and
+only the profile, register and encoder rows were counted again. The full-size
+figures in the last column come from `make syn-<unit>` (commits in
+`syn/README.md`), except that of `recovery_core_16`, which is the count of
+the `recovery_core` row, and that of `enc_crc`, which is the `make syn-enc`
+run of the encoder of 557df57. The `recovery_core` and `enc` rows are counted
+only and are not laid out.
 
 | Unit | Top | Parameters | Cells before layout | Counted on | Reason |
 |---|---|---|---|---|---|
 | `tracker` | `ks_tracker` | enterprise | 8,878 | 217a5de | |
-| `profile` | `ks_profile` | enterprise | 15,607 | d137a4c | |
+| `profile` | `ks_profile` | `NUM_MAP_PORTS=4` | 19,520 with 27 macros | 548bcf3 | |
 | `stripe` | `ks_stripe` | enterprise | 20,465 | 2afb9ed | |
 | `postdec` | `ks_postdec` | enterprise | 23,152 | d137a4c | |
 | `intake` | `ks_intake` | enterprise | 23,533 | d137a4c | |
-| `regs` | `ks_regs` | enterprise | 28,812 | 2afb9ed | |
+| `regs` | `ks_regs` | enterprise | 31,846 | 548bcf3 | |
+| `enc` | `ks_enc` | enterprise | not counted | | count only |
+| `enc_crc` | `ks_enc_crc` | enterprise | 18,969 | 548bcf3 | 165,280 cells for the whole encoder |
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | bc1e64e | 327,928 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | bc1e64e | 105,739 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | bc1e64e | 251,422 cells at full size |
@@ -206,6 +211,7 @@ worst paths of its unit in `make syn-<unit>`, with the RAMs it contains.
 
 | Unit | Module | Parameters | Cells before layout | Why this module |
 |---|---|---|---|---|
+| `enc_crc` | `ks_enc_crc` (payload CRC and beat fork, with `ks_crc32` and two flop FIFOs) | enterprise | 18,969, no macro | In `make syn-enc` the worst path (+1,150.4 ps) runs from this module's beat index (`u_crc.index_q`) into the CRC's beat term register (`u_crc.u_crc32.beat_term_q`) |
 | `recovery_core_16` | `ks_recovery_core` (context table, die admission and event decision) | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 17,330 with 10 `fakeregfile_32x46` | In `make syn-recovery` on 8a1eb0a the five worst paths (+419.3 to +534.1 ps) start at the recovery settings (`rec_cfg_i`) and end in this module's registers after the event decision (`ks_recovery_step`), for example `s2_entry_q` and `sreq_o` |
 
 `ks_recovery_core` has 59,942 cells and 24 macros at the enterprise sizes
@@ -218,6 +224,23 @@ its nine worst paths again start at the recovery settings (`rec_cfg_i`) and
 end in this module (`u_core.s2_entry_q`, `rel_push_o`, `fin_o`, `sreq_o` and
 others, +407.2 to +569.6 ps). The tenth runs from the job port into the
 job's input slice in `ks_recovery` (+603.6 ps), outside this module.
+
+The encoder's CRC stage holds three of the ten worst paths of
+`make syn-enc` (165,280 cells and 31 macros, encoder RTL of 557df57). The
+other seven end in the intake's output queue and the fetch unit.
+
+On its own, the stage has a path that the whole encoder does not: the job at
+the head of the intake's queue (`job_i`) reaches the beat and job ready
+outputs (`in_ready_o`, `job_ready_o`) through the beat count compare, so the
+path starts and ends at a port and carries both port budgets. The flow's own
+synthesis step on 548bcf3, timed with `syn/flow/timing.tcl` and this
+`constraint.sdc`, gives +168.5 ps on `job_i[9]` to `in_ready_o` (16 stages,
+772.7 ps of logic) and +195.1 ps to `job_ready_o`, and the floorplan step's
+repair leaves it at +168.5 ps. The units laid out so far lost between 289
+and 551 ps of WC setup slack from synthesis to the routed block, so this
+stage was not laid out. In the encoder the same logic starts at the
+intake's CRC job queue and ends at the pop of the fetch unit's beat FIFO,
+and it is not among the ten worst paths of `make syn-enc`.
 
 No sub-block of the soft decoder is laid out. In `make syn-soft-dec` on
 63e2a54, with this release's soft decoder, the three worst paths run between
