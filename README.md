@@ -154,7 +154,7 @@ four rows are the requirements' four targets.
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.84% of branches; client 99.94%, 99.84%; 82 named cover points hit, on 3bab059 | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 8 of 8 proved (unbounded) | `make formal` |
+| Formal proofs at small sizes | every proof decided | 14 of 14 decided: 13 proved unbounded, `enc_order3` bounded at 14 cycles, on 0bfd37f | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 36 rows: 34 killed (three by the cycle watchdog), m24 and m38 waived, on b35dd5b | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
