@@ -92,8 +92,8 @@ was not run or not met is in the known-issues list at the end.
   beats, appends its CRC-32, and sends a program request and the codeword's
   plane to the channel sequencers in descriptor order. A codeword whose read
   returns an error is dropped whole and completes READ_ERROR. It encodes a
-  Z = 256, 140-column codeword in FIXME cycles (target 211, 9 GB/s), measured by
-  `make test` (top-level `program_throughput`).
+  Z = 256, 140-column codeword in 168.0 cycles (target 211, 9 GB/s),
+  measured by `make test` (top-level `program_throughput`).
 
 The specification is `doc/interface.rst`. The design review and the tests that
 cover its findings are in `doc/design_review.rst`, the tests in
@@ -137,7 +137,10 @@ Each figure comes from the make target named beside it. The RTL of this
 release is that of d21f18a with three later changes: the checks of the build
 wrappers (49b42f0), a fix of the soft decoder's circulant list copy
 (cdc8e6c), and the tracker's registered line macro inputs (19cbc71 and
-217a5de). A figure taken on an earlier commit names that commit. The
+217a5de). Version 1.1 adds the program path: the encoder (`rtl/enc`), the
+profile unit's encodable check and second client, the register file's
+program counters and the top's program ports. A figure taken on an earlier
+commit names that commit. The
 wrapper checks add no logic, and the fix adds one term to the copy's valid
 bit, so no synthesis or layout figure was taken again for them. The tracker's
 own synthesis and layout figures were taken again, and the whole-build rows
@@ -367,10 +370,11 @@ found by a probe or a review, with its reason.
   depth of 14 cycles with three (`enc_order3`), because the unbounded proof
   with three jobs did not finish in a few minutes. A slot dispatched twice
   shows only with three jobs open.
-- The encoder is 165,280 cells after synthesis (`make syn-enc`), so it is
-  laid out only as its CRC stage (`ks_enc_crc`), which holds its worst
-  synthesis paths. The RAM macro versions of its codeword buffer and input
-  FIFO are not simulated, as for every other RAM wrapper.
+- The encoder is not laid out in any form. It is 165,280 cells after
+  synthesis (`make syn-enc`), and its CRC stage, which holds its worst
+  synthesis paths, was not laid out for the reason given above. The RAM
+  macro versions of its codeword buffer and input FIFO are not simulated, as
+  for every other RAM wrapper.
 - The enterprise top, linked and client synthesis rows were not taken again
   with the encoder inside, because the linked timing (8.9 GB) and the client
   synthesis do not run beside a layout, and a layout ran through this
