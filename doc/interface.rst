@@ -1970,9 +1970,11 @@ for a whole burst in the input FIFO (192 beats, in RAM) before the burst's
 AR handshake, so every R beat finds room. The CRC stage pops the FIFO, computes
 the CRC-32 of the data part with ``ks_crc32``, replaces the bytes past the data
 part with the CRC and zeros, makes the payload's last beat itself where the
-data part does not reach it, and sends each payload beat both to the codeword
-buffer and, as an ``enc_beat_t`` with ``last`` on the payload's final beat, to
-the datapath. A codeword whose R beats included an error is encoded like any
+data part does not reach it, and sends each payload beat to the datapath as
+an ``enc_beat_t`` with ``last`` on the payload's final beat. Each whole payload
+beat also goes to the codeword buffer. A last beat that the parity shares is
+written only by the datapath's first codeword beat, which carries its payload
+bits. A codeword whose R beats included an error is encoded like any
 other and marked failed in the buffer.
 
 The datapath keeps two column-map copies, each tagged with profile and
