@@ -210,6 +210,7 @@ insertion delay:
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
+| Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
@@ -220,8 +221,8 @@ flip-flops. Its third attempt drives every line macro input from a flop.
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
 before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
-The registers have not been laid out. The encoder's CRC stage was not laid
-out, because on its own its job input reaches its ready outputs through
+The registers passed on their first attempt. The encoder's CRC stage was
+not laid out, because on its own its job input reaches its ready outputs through
 both port budgets with +168.5 ps before placement, less than the units
 above lost on their way to a routed block (see `syn/pnr/README.md`). The
 soft decoder has no sub-block that holds its worst paths under 40,000
@@ -241,7 +242,7 @@ found by a probe or a review, with its reason.
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
 - Layout with this release's port rule is not closed. Recovery's event
-  pipeline, post-decode, stripe and the tracker pass. The tracker passed on
+  pipeline, post-decode, stripe, the tracker and the registers pass. The tracker passed on
   its third and last attempt (217a5de) with +1.0 ps of hold at BC, into the
   read enable of one line macro whose clock arrives 234 ps after the flop's
   over a 316 ps wire from an upper tree buffer. The global route estimate of
@@ -249,9 +250,7 @@ found by a probe or a review, with its reason.
   it into a miss. Profile (two attempts, best -10.98 ps of hold at BC after
   global route, into the column map macro at the end of a 470 ps clock wire)
   was stopped in detailed routing each time because the time ran out, not on
-  a failed check. The registers have not been laid out, because at most two
-  layouts run at a time, each router needs up to about 12 GB and a run takes
-  one to two hours. The encoder's CRC stage (`ks_enc_crc`) is not laid out.
+  a failed check. The encoder's CRC stage (`ks_enc_crc`) is not laid out.
   Alone, it has a path from its job input to its ready outputs that carries
   both port budgets, with +168.5 ps before placement, while the units laid
   out lost 289 to 551 ps of setup slack between synthesis and the routed

@@ -126,6 +126,7 @@ is built before the hook and so does not depend on it.
 | `tracker`, first attempt | 548 | 399.3 | 344.7 to 663.1 | 264.5 |
 | `tracker`, second attempt | 516 | 388.3 | 358.4 to 406.6 | not read |
 | `tracker`, third attempt | 843 | 413.8 | 370.2 to 454.6 | not read |
+| `regs` | 3,523 | 264.9 | 238.8 to 296.0 | not read |
 | `stripe` | 2,550 | 378.7 | 353.5 to 407.7 | not read |
 | `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
@@ -279,6 +280,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, first attempt | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
 | `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
+| `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -334,6 +336,16 @@ iterations, from 7,056 violations to none), and its router peaked at
 12,615,912 KB. It ran before the port fractions moved to `syn/ports.mk`
 (32c2135), with the same values in this `config.mk`.
 
+The registers (548bcf3, with the encoder's ports and counters)
+pass on their first attempt. Their worst setup path at WC runs from the
+latched APB address (`acc_q.addr`) through the write decode into an entry
+of the error log (`u_log.log_mem_q`, +620.3 ps), and their worst hold path
+at BC lies within the APB state register (`state_q`, +30.0 ps). The BC setup
+figure is the recovery check of `rst_ni` at the error log's flops. The run
+took 53 minutes, 9 of them before detailed routing and 42 in it (seven
+iterations, from 15,956 violations to none), and its router peaked at
+10,603,144 KB.
+
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
 predates the pairing.
@@ -355,7 +367,7 @@ The second profile attempt has its worst hold path at BC from a register into
 the write data of the column map macro (`u_colmap`), whose clock pin sits at
 the end of a 470 ps clock wire (1.1 ns slew). Each of these runs was stopped
 because the time ran out, not on a failed check. The second post-decode run
-passed (table above). The registers have not been laid out.
+passed (table above).
 
 An earlier round laid out the tracker and intake with every port delay
 counted from the clock edge, and both passed: the tracker (RTL before
