@@ -336,12 +336,13 @@ iterations, from 7,056 violations to none), and its router peaked at
 12,615,912 KB. It ran before the port fractions moved to `syn/ports.mk`
 (32c2135), with the same values in this `config.mk`.
 
-The registers (548bcf3, with the encoder's ports and counters)
-pass on their first attempt. Their worst setup path at WC runs from the
-latched APB address (`acc_q.addr`) through the write decode into an entry
-of the error log (`u_log.log_mem_q`, +620.3 ps), and their worst hold path
-at BC lies within the APB state register (`state_q`, +30.0 ps). The BC setup
-figure is the recovery check of `rst_ni` at the error log's flops. The run
+The registers (548bcf3, with the encoder's ports and counters) pass on
+their first attempt. Their worst setup path at WC runs from the latched APB
+address (`acc_q.addr`) through the decode of a log read, whose pop frees a
+place in the error log, and the choice of the error kept in each entry into
+that entry (`u_log.log_mem_q`, +620.3 ps). Their worst hold path at BC lies
+within the APB state register (`state_q`, +30.0 ps). The BC setup figure is
+the recovery check of `rst_ni` at the error log's flops. The run
 took 53 minutes, 9 of them before detailed routing and 42 in it (seven
 iterations, from 15,956 violations to none), and its router peaked at
 10,603,144 KB.
