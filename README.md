@@ -191,14 +191,15 @@ parasitics:
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
 | Encoder | 165,280 | 31 | +1,150.4 ps | `make syn-enc` | 557df57 |
-| Enterprise top, decoders, staging and recovery as black boxes | 115,139 | 73 | +550.4 ps | `make syn-enterprise-bb` | 63e2a54 |
+| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb` | 936dabc |
 | Enterprise build whole, unit netlists linked into the top | 1,773,042 | 668 | +550.4 ps | `make syn-ent-link` | 63e2a54 |
-| Client build whole | 704,980 | 279 | +435.3 ps | `make syn-client` | 63e2a54 |
+| Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
-not use. The client and enterprise rows hold the tracker as it was before
-19cbc71, which met the period there too (+416.3 ps alone on 8a1eb0a). The linked
+not use. The enterprise top and client rows were taken again on 936dabc,
+with the encoder, the new profile unit, register file and tracker inside. The
+linked row holds the RTL of 63e2a54, without the encoder. The linked
 enterprise run times every path between the top, the three hard decoders, the
 soft decoder, staging and recovery in one OpenSTA run. Its worst path is the
 profile list address in the top (+550.4 ps), and none of its ten worst start
@@ -374,10 +375,11 @@ found by a probe or a review, with its reason.
   synthesis paths, was not laid out for the reason given above. The RAM
   macro versions of its codeword buffer and input FIFO are not simulated, as
   for every other RAM wrapper.
-- The enterprise top, linked and client synthesis rows were not taken again
-  with the encoder inside, because the linked timing (8.9 GB) and the client
-  synthesis do not run beside a layout, and a layout ran through this
-  release's work.
+- The linked enterprise row (`make syn-ent-link`) was not taken again with
+  the encoder inside. It needs the netlists of the hard decoders, the soft
+  decoder, staging and recovery from `make syn-ent`, which takes hours, and
+  its timing (8.9 GB) does not run beside a layout. The enterprise top with
+  black boxes and the client build were taken again on 936dabc.
 - Program descriptor cause 2 (die out of range) cannot be reached in the
   enterprise build, whose 128 dies fill the 7-bit die field. The top-level
   test `program_desc_error` checks it on the client build only.
