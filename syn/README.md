@@ -107,14 +107,15 @@ target, and `make synth` has not been run end to end.
 | `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-soft-dec` | 63e2a54 | 316,958 | 215 | +834.7 | 55,790 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 63e2a54 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_recovery` | `make syn-recovery` | 63e2a54 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
-| `ks_regs` | `make syn-regs` | 8a1eb0a | 28,812 | 0 | +1,202.5 | 4,684 |
+| `ks_regs` | `make syn-regs` | 557df57 | 31,846 | 0 | +1,077.2 | 4,816 |
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
-| `ks_profile` | `make syn-profile` | 8a1eb0a | 15,607 | 27 | +735.2 | 3,980 |
+| `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
+| `ks_enc` | `make syn-enc` | 557df57 | 165,280 | 31 | +1,150.4 | 24,074 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | 63e2a54 | 704,980 | 279 | +435.3 | 118,024 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 63e2a54 | 115,139 | 73 | +550.4 | 20,920 |
+| `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
+| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 936dabc | 283,080 | 104 | +530.4 | 45,886 |
 | `ks_ldpc_ent` linked whole | `make syn-ent-link` | 63e2a54 | 1,773,042 | 668 | +550.4 | 241,161 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
