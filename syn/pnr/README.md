@@ -377,7 +377,7 @@ encodable check) is running in detailed routing in `/work/pnr2/profile1`
 estimate misses setup at WC on three endpoints, the worst by 433.15 ps from
 the list RAM's row select (`u_list.g_macro.read_row_q`) through the read
 data select of its 15 macros into the list fetch's output register
-(`u_list_fetch.list_o`). The 15 macros sit side by side in one row 365 um
+(`u_list_fetch.list_o`). The 15 macros sit side by side in one row 361 um
 wide with no standard cell row between them, and one net of that select
 runs 366 um along the die edge unbuffered (1.34 ns slew). The clock reaches
 the flip-flops at 822.9 ps on average at WC (783.7 to 877.7 ps over 2,565
