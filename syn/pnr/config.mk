@@ -82,6 +82,14 @@ export CORE_UTILIZATION  = $(KS_UTILIZATION)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(KS_DENSITY)
+
+# Space the profile's macros 12 um apart so that cell rows run between them.
+# With 4 um gaps its 15 list RAM macros left no row between them, and the
+# cells of the list read moved up to 169 um when the placement was legalized.
+ifeq ($(KS_UNIT),profile)
+export MACRO_PLACE_HALO  = 6 2
+else
 export MACRO_PLACE_HALO  = 2 2
+endif
 
 export NUM_CORES ?= 3
