@@ -363,7 +363,7 @@ they are estimates and not a pass.
 | `tracker` | fixed latency | `cd800ac` | stopped in detailed routing | -166.10 (WC) | -58.23 |
 | `profile`, second attempt | reference register | `88b9eb3` | stopped in the first iteration of detailed routing | +16.17 (WC) | -10.98 (BC) |
 | `postdec`, first attempt | reference register | `88b9eb3` | stopped in the second iteration of detailed routing | +460.22 (WC) | +32.96 (BC) |
-| `profile`, third attempt | reference register | `548bcf3` | in detailed routing | -433.15 (WC) | +0.14 |
+| `profile`, third attempt | reference register | `548bcf3` | stopped in detailed routing | -433.15 (WC) | +0.14 |
 
 The second profile attempt has its worst hold path at BC from a register into
 the write data of the column map macro (`u_colmap`), whose clock pin sits at
@@ -372,8 +372,8 @@ because the time ran out, not on a failed check. The second post-decode run
 passed (table above).
 
 The third profile attempt (548bcf3, with the encoder's ports and the
-encodable check) is running in detailed routing in `/work/pnr2/profile1`
-(log `/work/pnr2/profile1.log`), started at 22:29 UTC. Its global route
+encodable check) was still in detailed routing after an hour when the work
+on this version stopped, so it has no routed result. Its global route
 estimate misses setup at WC on three endpoints, the worst by 433.15 ps from
 the list RAM's row select (`u_list.g_macro.read_row_q`) through the read
 data select of its 15 macros into the list fetch's output register
@@ -381,7 +381,9 @@ data select of its 15 macros into the list fetch's output register
 wide with no standard cell row between them, and one net of that select
 runs 366 um along the die edge unbuffered (1.34 ns slew). The clock reaches
 the flip-flops at 822.9 ps on average at WC (783.7 to 877.7 ps over 2,565
-clock pins).
+clock pins). The profile's row in `config.mk` now spaces its macros 12 um
+apart and `units.txt` gives it 30% utilization, so that cell rows run between
+the list RAM's macros. No run has been made with these settings.
 
 An earlier round laid out the tracker and intake with every port delay
 counted from the clock edge, and both passed: the tracker (RTL before
