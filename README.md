@@ -422,4 +422,5 @@ found by a probe or a review, with its reason.
   c04ed6d (`make lint`, `make elab`, `make test` with 6,714 checks,
   `make coverage`, `make formal` with 14 of 14 proofs and `make mutants` with
   34 rows killed and m24 and m38 waived) in 1,236 s on 8 cores, beside a
-  layout on three of them. Later commits change only documents.
+  layout on three of them. Later commits change only documents and the
+  profile's layout settings.
