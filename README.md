@@ -218,7 +218,7 @@ insertion delay:
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
-| Profile, full size, with the encoder's ports | 548bcf3 | 19,520 before layout | not routed | not reached | -433.15 ps WC after global route | +0.14 ps after global route | stopped in detailed routing |
+| Profile, full size, with the encoder's ports | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
 The tracker's first two attempts with this port rule, on its RTL before
@@ -257,11 +257,11 @@ found by a probe or a review, with its reason.
   it into a miss. Profile (two attempts, best -10.98 ps of hold at BC after
   global route, into the column map macro at the end of a 470 ps clock wire)
   was stopped in detailed routing each time because the time ran out, not on
-  a failed check. A third run, with the encoder's ports (548bcf3), was also
-  stopped in detailed routing, and its global route estimate missed setup at
-  WC by 433.15 ps, from the list RAM's row select through the read data
-  select of its 15 macros, which sat in one row with no cell row between
-  them. The layout settings now space those macros apart, untried. The
+  a failed check. A third run, with the encoder's ports (548bcf3), routed
+  with no DRC and missed setup at WC by 286.9 ps, from the list RAM's row
+  select through the read data select of its 15 macros, which sat in one row
+  with no cell row between them. The layout settings now space those macros
+  apart for a fourth run. The
   encoder's CRC stage (`ks_enc_crc`) is not laid out.
   Alone, it has a path from its job input to its ready outputs that carries
   both port budgets, with +168.5 ps before placement, while the units laid

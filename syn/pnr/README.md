@@ -281,6 +281,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
 | `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
+| `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -347,6 +348,28 @@ took 53 minutes, 9 of them before detailed routing and 42 in it (seven
 iterations, from 15,956 violations to none), and its router peaked at
 10,603,144 KB.
 
+The third profile attempt (548bcf3, with the encoder's ports and the
+encodable check) ran to the end after the work on this version had stopped,
+and fails setup at WC on five endpoints. All five paths start at the list
+RAM's row select (`u_list.g_macro.read_row_q[0]`) and run through the read
+data select of its 15 macros into the list fetch's output and skid
+registers (`u_list_fetch.list_o[3]` -286.9 ps, `skid_q[3]` -255.9 ps, then
+bits 5 and 8, down to -27.2 ps). The 15 macros sit side by side in one row
+361 um wide with no standard cell row between them, so the select's cells
+lie beyond the row's end: on the worst path the row select passes twelve
+buffers in 1,137 ps before it reaches the first select gate, and one wire
+of 44 fF into a later select gate adds 525 ps. The data path takes 2,591 ps
+of the 2,353 ps period. At the global route estimate this path missed by
+433.15 ps, and the detailed route's extraction cut the miss to 286.9 ps. The
+clock reaches the flip-flops at 822.9 ps on average at WC (783.7 to 877.7 ps
+over 2,565 clock pins). The worst hold path at BC runs from the LLR table
+state (`u_llr.state_q[3]`) into a macro of the LLR table (+11.6 ps). The run
+took 84 minutes, 18 of them before detailed routing and 56 in it (seven
+iterations, from 6,439 violations to none), and its router peaked at
+14,374.7 MB. The profile's row in `config.mk` now spaces its macros 12 um
+apart and `units.txt` gives it 30% utilization, so that cell rows run
+between the list RAM's macros, for its fourth attempt.
+
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
 predates the pairing.
@@ -363,27 +386,12 @@ they are estimates and not a pass.
 | `tracker` | fixed latency | `cd800ac` | stopped in detailed routing | -166.10 (WC) | -58.23 |
 | `profile`, second attempt | reference register | `88b9eb3` | stopped in the first iteration of detailed routing | +16.17 (WC) | -10.98 (BC) |
 | `postdec`, first attempt | reference register | `88b9eb3` | stopped in the second iteration of detailed routing | +460.22 (WC) | +32.96 (BC) |
-| `profile`, third attempt | reference register | `548bcf3` | stopped in detailed routing | -433.15 (WC) | +0.14 |
 
 The second profile attempt has its worst hold path at BC from a register into
 the write data of the column map macro (`u_colmap`), whose clock pin sits at
 the end of a 470 ps clock wire (1.1 ns slew). Each of these runs was stopped
 because the time ran out, not on a failed check. The second post-decode run
 passed (table above).
-
-The third profile attempt (548bcf3, with the encoder's ports and the
-encodable check) was still in detailed routing after an hour when the work
-on this version stopped, so it has no routed result. Its global route
-estimate misses setup at WC on three endpoints, the worst by 433.15 ps from
-the list RAM's row select (`u_list.g_macro.read_row_q`) through the read
-data select of its 15 macros into the list fetch's output register
-(`u_list_fetch.list_o`). The 15 macros sit side by side in one row 361 um
-wide with no standard cell row between them, and one net of that select
-runs 366 um along the die edge unbuffered (1.34 ns slew). The clock reaches
-the flip-flops at 822.9 ps on average at WC (783.7 to 877.7 ps over 2,565
-clock pins). The profile's row in `config.mk` now spaces its macros 12 um
-apart and `units.txt` gives it 30% utilization, so that cell rows run between
-the list RAM's macros. No run has been made with these settings.
 
 An earlier round laid out the tracker and intake with every port delay
 counted from the clock edge, and both passed: the tracker (RTL before
