@@ -218,7 +218,8 @@ insertion delay:
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
-| Profile, full size, with the encoder's ports | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
+| Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
+| Profile, full size, with the encoder's ports, fourth attempt (macros 12 um apart) | ccc9ee2 | 24,888 | 25,586 of 25,586 | 0 | +184.8 / +747.7 ps | +65.2 / +21.1 ps | pass |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
 The tracker's first two attempts with this port rule, on its RTL before
@@ -228,7 +229,13 @@ flip-flops. Its third attempt drives every line macro input from a flop.
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
 before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
-The registers passed on their first attempt. The encoder's CRC stage was
+The registers passed on their first attempt. The profile's third attempt
+missed setup at WC by 286.9 ps from the list RAM's row select through the
+read select of its 15 macros, which sat side by side with no cell row
+between them, and its fourth attempt, on the same RTL with the macros 12 um
+apart in a core at 30% utilization, passes. The profile, register and
+encoder rows of the table hold the RTL of this release: no commit after
+548bcf3 changes RTL. The encoder's CRC stage was
 not laid out, because on its own its job input reaches its ready outputs through
 both port budgets with +168.5 ps before placement, less than the units
 above lost on their way to a routed block (see `syn/pnr/README.md`). The
@@ -248,22 +255,27 @@ found by a probe or a review, with its reason.
   FIFOs' macro address copies have no reset either and take their pointers'
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
-- Layout with this release's port rule is not closed. Recovery's event
-  pipeline, post-decode, stripe, the tracker and the registers pass. The tracker passed on
-  its third and last attempt (217a5de) with +1.0 ps of hold at BC, into the
-  read enable of one line macro whose clock arrives 234 ps after the flop's
-  over a 316 ps wire from an upper tree buffer. The global route estimate of
-  that path was -10.3 ps, so a change to the tracker or to the flow can turn
-  it into a miss. Profile (two attempts, best -10.98 ps of hold at BC after
-  global route, into the column map macro at the end of a 470 ps clock wire)
-  was stopped in detailed routing each time because the time ran out, not on
-  a failed check. A third run, with the encoder's ports (548bcf3), routed
-  with no DRC and missed setup at WC by 286.9 ps, from the list RAM's row
-  select through the read data select of its 15 macros, which sat in one row
-  with no cell row between them. The layout settings now space those macros
-  apart for a fourth run. The
-  encoder's CRC stage (`ks_enc_crc`) is not laid out.
-  Alone, it has a path from its job input to its ready outputs that carries
+- Layout with this release's port rule passes for recovery's event
+  pipeline, post-decode, stripe, the tracker, the registers and the profile.
+  The tracker's pass is thin and the profile's took four runs. The tracker
+  passed on its third and last attempt (217a5de) with +1.0 ps of
+  hold at BC, into the read enable of one line macro whose clock arrives
+  234 ps after the flop's over a 316 ps wire from an upper tree buffer. The
+  global route estimate of that path was -10.3 ps, so a change to the
+  tracker or to the flow can turn it into a miss. The profile passed on its
+  fourth run, the second with the encoder's ports (ccc9ee2, with its macros
+  12 um apart at 30% utilization), with +184.8 ps of setup at WC and
+  +21.1 ps of hold at BC. Its first two runs, on earlier RTL, were stopped in
+  detailed routing when the time ran out, and its third (548bcf3, macros
+  4 um apart) routed and missed setup at WC by 286.9 ps, from the list RAM's
+  row select through the read data select of its 15 macros, which sat in
+  one row with no cell row between them. The passing run's die is a third
+  larger than the third run's (276,942 against 208,195 um2), and its router
+  peaked at 23.6 GB, all but the whole memory of this machine. It was
+  stopped once in detailed routing, with no error in its log, and resumed
+  from its global route database with the same settings (details in
+  `syn/pnr/README.md`). The encoder's CRC stage (`ks_enc_crc`) is not laid
+  out. Alone, it has a path from its job input to its ready outputs that carries
   both port budgets, with +168.5 ps before placement, while the units laid
   out lost 289 to 551 ps of setup slack between synthesis and the routed
   block. Inside the encoder that path starts and ends at FIFOs and is not

@@ -42,7 +42,7 @@ make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
 The design is read with slang and synthesized with `-noabc`, with the RAM
 wrappers mapped to the `fakeram7` and `fakeregfile` macros
 (`KS_ASAP7_MACROS`), the same way as in synthesis. The macros have a halo of
-2 um and no GDS. Timing is analysed at the slow (WC) and fast (BC) corners.
+2 um, 6 um across for the profile's (so 12 um apart side by side), and no GDS. Timing is analysed at the slow (WC) and fast (BC) corners.
 The macros come with one Liberty file each, so they are timed with the same
 data at both corners. The adder map is left empty so that ABC can restructure
 adders for speed.
@@ -118,8 +118,9 @@ OpenSTA takes for registers, so the first tracker attempt's range up to
 663.1 ps is set by its macros and its 516 flip-flops alone span 366.6 to
 414.8 ps. The
 `recovery_core_16` row counts its 10 macros too, and post-decode has none.
-The profile figures are from its run with the earlier rule, whose clock tree
-is built before the hook and so does not depend on it.
+The second profile attempt's figures are from its run with the earlier
+rule, whose clock tree is built before the hook and so does not depend on
+it. The third and fourth attempts count flip-flops only.
 
 | Unit | Clock pins | Mean at WC (ps) | Range at WC (ps) | Mean at BC (ps) |
 |---|---|---|---|---|
@@ -128,7 +129,9 @@ is built before the hook and so does not depend on it.
 | `tracker`, third attempt | 843 | 413.8 | 370.2 to 454.6 | not read |
 | `regs` | 3,523 | 264.9 | 238.8 to 296.0 | not read |
 | `stripe` | 2,550 | 378.7 | 353.5 to 407.7 | not read |
-| `profile` | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
+| `profile`, second attempt | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
+| `profile`, third attempt | 2,565 | 822.9 | 783.7 to 877.7 | not read |
+| `profile`, fourth attempt | 2,565 | 1,024.5 | 952.5 to 1,235.9 | not read |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
 | `recovery_core_16` | 1,810 | 280.3 | 264.1 to 296.7 | not read |
 
@@ -282,6 +285,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
+| `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -366,9 +370,27 @@ over 2,565 clock pins). The worst hold path at BC runs from the LLR table
 state (`u_llr.state_q[3]`) into a macro of the LLR table (+11.6 ps). The run
 took 84 minutes, 18 of them before detailed routing and 56 in it (seven
 iterations, from 6,439 violations to none), and its router peaked at
-14,374.7 MB. The profile's row in `config.mk` now spaces its macros 12 um
-apart and `units.txt` gives it 30% utilization, so that cell rows run
-between the list RAM's macros, for its fourth attempt.
+14,374.7 MB.
+
+The fourth profile attempt (ccc9ee2) lays out the same RTL with its macros
+12 um apart (`MACRO_PLACE_HALO` of 6 um by 2 um in `config.mk`) in a core at
+30% utilization (`units.txt`), so that cell rows run between the list RAM's
+macros, and it passes. No path through the list RAM's read select is among
+the five worst at either corner. Its worst setup path at WC runs from the
+map port's ready input (`map_ready_i[1]`) into the map fetch's output
+register (`u_fetch.map_o[141]`, +184.8 ps), and its worst hold path at BC
+from the LLR table's clear flag (`u_llr.clear_q`) into a macro of the LLR
+table (+21.1 ps). The die is a third larger than the third attempt's, and
+the clock tree is longer: the flip-flops' clocks arrive at 1,024.5 ps on
+average at WC, against 822.9 ps. The run started at the flow's first step
+and its process ended in the second iteration of detailed routing, with no
+error in its log and no cause found. It was resumed
+from its global route database (`5_1_grt.odb`) with the same settings and
+four router threads instead of three, so the detailed routing, the final
+step and the result script ran again in full. It took 14 minutes before
+detailed routing and 55 in it (five iterations, from 5,712 violations to
+none; the stopped run's first iteration had also ended at 5,712), and its
+router peaked at 23,632.4 MB, near the whole memory of this machine.
 
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
