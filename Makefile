@@ -90,7 +90,7 @@ syn-hard-dec:
 
 # Time the enterprise build whole: the units it is linked from, then the linked run
 syn-ent:
-	KS_SYN_JOBS=1 syn/flow/run.sh $(BUILD_DIR)/synth hard_dec soft_dec staging recovery \
+	KS_SYN_JOBS=$(or $(KS_SYN_JOBS),1) syn/flow/run.sh $(BUILD_DIR)/synth hard_dec soft_dec staging recovery \
 		enterprise_bb enterprise
 
 # Link and time again from the netlists already in the build folder

@@ -180,10 +180,10 @@ parasitics:
 
 | Unit (enterprise) | Cells | Macros | Worst slack | Make target | Taken on |
 |---|---|---|---|---|---|
-| Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec` | 63e2a54 |
-| Soft decoder | 316,958 | 215 | +834.7 ps | `make syn-soft-dec` | 63e2a54 |
-| Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging` | 63e2a54 |
-| Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery` | 63e2a54 |
+| Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 |
+| Soft decoder | 316,249 | 215 | +816.2 ps | `make syn-ent` (its `soft_dec` row, as in `make syn-soft-dec`) | e0413a1 |
+| Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
+| Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery`, `make syn-ent` | 63e2a54, e0413a1 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
@@ -191,19 +191,22 @@ parasitics:
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
 | Encoder | 165,280 | 31 | +1,150.4 ps | `make syn-enc` | 557df57 |
-| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb` | 936dabc |
-| Enterprise build whole, unit netlists linked into the top | 1,773,042 | 668 | +550.4 ps | `make syn-ent-link` | 63e2a54 |
+| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 |
+| Enterprise build whole, with the encoder, unit netlists linked into the top | 1,940,274 | 699 | +530.4 ps | `make syn-ent` (its last step is `make syn-ent-link`) | e0413a1 |
 | Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
-not use. The enterprise top and client rows were taken again on 936dabc,
-with the encoder, the new profile unit, register file and tracker inside. The
-linked row holds the RTL of 63e2a54, without the encoder. The linked
-enterprise run times every path between the top, the three hard decoders, the
-soft decoder, staging and recovery in one OpenSTA run. Its worst path is the
-profile list address in the top (+550.4 ps), and none of its ten worst start
-and end pairs crosses a unit boundary. Details are in `syn/README.md`.
+not use. The RTL of e0413a1 is this release's, and 936dabc has the same RTL.
+On e0413a1 `make syn-ent` synthesized the hard decoder, soft decoder,
+staging, recovery and the enterprise top again (three at a time,
+`KS_SYN_JOBS=3`) and linked them: the hard decoder, staging, recovery and
+top rows came out as before, and the soft decoder row changed with the fix
+of its circulant list copy. The linked enterprise run times every path
+between the top with the encoder, the three hard decoders, the soft decoder,
+staging and recovery in one OpenSTA run. Its worst path is the profile list
+address in the top (+530.4 ps), and none of its ten worst start and end pairs
+crosses a unit boundary. Details are in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of
@@ -280,8 +283,10 @@ found by a probe or a review, with its reason.
   out lost 289 to 551 ps of setup slack between synthesis and the routed
   block. Inside the encoder that path starts and ends at FIFOs and is not
   among its ten worst.
-- The soft decoder is not laid out in any form. Its worst paths after
-  synthesis cross from its unload and write units into RAMs and the edge FIFO
+- The soft decoder is not laid out in any form. It meets the period by
+  +816.2 ps after synthesis, before placement (its row of `make syn-ent` on
+  e0413a1; +834.7 ps in `make syn-soft-dec` on 63e2a54, before the fix of
+  its circulant list copy). Its worst paths after synthesis cross from its unload and write units into RAMs and the edge FIFO
   of its top module, which had 128,383 cells at its smallest setting
   (`make pnr-count` of `soft_dec_32` on bc1e64e, before this release's soft
   decoder changes). The hard decoder and staging are not laid out because

@@ -20,7 +20,7 @@ folder, Yosys with `read_slang`, and Python 3.
 | `make syn-hard-dec-blocks` | The hard decoder with its hierarchy kept, and its cells split by sub-block | about 50 minutes |
 | `make syn-hard-dec` | The hard decoder alone, flat | 30 to 60 minutes |
 | `make syn-<unit>` | One unit of `syn/flow/units.txt`, with dashes for underscores (`make syn-enterprise-part`) | 5 to 60 minutes |
-| `make syn-ent` | The decoders, staging, recovery and the enterprise top with black boxes, then the linked enterprise run, one unit at a time | about three and a half hours |
+| `make syn-ent` | The decoders, staging, recovery and the enterprise top with black boxes, then the linked enterprise run, one unit at a time | about three and a half hours; 25 minutes with `make syn-ent KS_SYN_JOBS=3` and no layout beside it |
 | `make syn-ent-link` | The linked enterprise run alone, from the netlists already in the build folder | 6 to 15 minutes |
 
 You can name units directly, for example
@@ -103,10 +103,10 @@ target, and `make synth` has not been run end to end.
 
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
-| `ks_hard_dec` (256 lanes) | `make syn-hard-dec` | 63e2a54 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-soft-dec` | 63e2a54 | 316,958 | 215 | +834.7 | 55,790 |
-| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging` | 63e2a54 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
-| `ks_recovery` | `make syn-recovery` | 63e2a54 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
+| `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-ent` (its `soft_dec` row) | e0413a1 | 316,249 | 215 | +816.2 | 55,790 |
+| `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
+| `ks_recovery` | `make syn-recovery`, `make syn-ent` | 63e2a54, e0413a1 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
 | `ks_regs` | `make syn-regs` | 557df57 | 31,846 | 0 | +1,077.2 | 4,816 |
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
@@ -115,13 +115,19 @@ target, and `make synth` has not been run end to end.
 | `ks_enc` | `make syn-enc` | 557df57 | 165,280 | 31 | +1,150.4 | 24,074 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 936dabc | 283,080 | 104 | +530.4 | 45,886 |
-| `ks_ldpc_ent` linked whole | `make syn-ent-link` | 63e2a54 | 1,773,042 | 668 | +550.4 | 241,161 |
+| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 | 283,080 | 104 | +530.4 | 45,886 |
+| `ks_ldpc_ent` linked whole | `make syn-ent` (last step `make syn-ent-link`) | e0413a1 | 1,940,274 | 699 | +530.4 | 266,127 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
-The rows taken on 63e2a54 hold the RTL of this release, except that the soft
-decoder's circulant list copy gained one term in its valid bit afterwards
-(cdc8e6c), which was not synthesized again. The tracker row holds the
+The rows taken on e0413a1 and 63e2a54 hold the RTL of this release. On
+e0413a1 `make syn-ent`, run three units at a time (`KS_SYN_JOBS=3`),
+synthesized the hard decoder, soft decoder, staging, recovery and the top
+with black boxes again and linked them. The hard decoder, staging, recovery
+and top rows came out as on 63e2a54 and 936dabc. The soft decoder row
+changed (316,958 cells and +834.7 ps on 63e2a54), because its circulant
+list copy gained one term in its valid bit after 63e2a54 (cdc8e6c). The
+linked row of 63e2a54, without the encoder, had 1,773,042 cells, 668 macros
+and +550.4 ps. The tracker row holds the
 tracker's registered line macro inputs (19cbc71 and 217a5de). The register,
 intake, post-decode, stripe and profile rows were taken on 8a1eb0a or
 e79d039. The only later RTL change that reaches these units is in the RAM
@@ -131,13 +137,16 @@ linked run were synthesized again on 63e2a54 and came out identical to their
 earlier rows. The partial linked run predates d137a4c and has not been run
 again.
 
-The linked run holds the top, three hard decoders, the soft decoder, staging
-and recovery, and it times every path between them. Its worst path is the
-profile list address into its `fakeram7_2048x39` macro in the top (+550.4 ps,
-as in the top with black boxes). The next ones lie inside recovery, from its
-output queue into the event pipeline (+831.8 ps) and from its context RAM
-into the pipeline registers (+846.8 ps), and inside the soft decoder, from
-the unload column register into the APP read enables (+834.7 ps). None of the
+The linked run holds the top with the encoder, three hard decoders, the soft
+decoder, staging and recovery, and it times every path between them. On
+e0413a1 its worst path is the profile list address into its
+`fakeram7_2048x39` macro in the top (+530.4 ps, from the open profile
+register, as in the top with black boxes). The next ones lie inside the soft
+decoder, from the unload column register into the APP read enables
+(+816.2 ps), at the post-decode unit's write address port (`awready_i` into
+`aw_addr_q`, +826.4 ps), and inside recovery, from its output queue into the
+event pipeline (+831.8 ps) and from its context RAM into the pipeline
+registers (+846.8 ps). None of the
 ten worst start and end pairs crosses a unit boundary. The recovery paths
 have more slack than in `make syn-recovery`, because there its inputs carry a
 30 percent port budget.
@@ -147,6 +156,10 @@ On a loaded 8-core machine, a run took 72 minutes for the hard decoder, 29 to
 recovery, 22 minutes for the enterprise top with black boxes, 74 minutes for
 the client build and 2 to 5 minutes for each small unit. A linked run (link
 and timing) took 8 to 12 minutes, and its timing on 63e2a54 grew past 8.9 GB of memory.
+On e0413a1, with no layout running and three units at a time,
+`make syn-ent`'s units took 11 minutes for the hard decoder, 7 for the soft
+decoder, 5 for staging, 3 for recovery and 7 for the top with black boxes,
+and the linked run 3 minutes (25 minutes in all).
 
 ### Timing closure history
 

@@ -174,7 +174,7 @@ only and are not laid out.
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | bc1e64e | 327,928 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | bc1e64e | 105,739 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | bc1e64e | 251,422 cells at full size |
-| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 128,383 | bc1e64e | 316,958 cells at full size |
+| `soft_dec_32` | `ks_soft_dec` | `LANES=32`, `MAX_Z=64` | 128,383 | bc1e64e | 316,249 cells at full size |
 | `recovery_core_16` | `ks_recovery_core` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 17,330 | ffd797d | 59,942 cells at full size (`recovery_core`, 8fd6634) |
 | `recovery_core` | `ks_recovery_core` | enterprise | 59,942 | 8fd6634 | count only |
 
@@ -246,13 +246,13 @@ stage was not laid out. In the encoder the same logic starts at the
 intake's CRC job queue and ends at the pop of the fetch unit's beat FIFO,
 and it is not among the ten worst paths of `make syn-enc`.
 
-No sub-block of the soft decoder is laid out. In `make syn-soft-dec` on
-63e2a54, with this release's soft decoder, the three worst paths run between
-the decoder's modules: from the unload unit's column register
-(`u_unload.col_q`) through the read-enable select of `ks_soft_dec` into the
-row enables of the APP macros (+834.7 ps), from the write unit's check write
-enable into the check RAM of the read unit (+990.6 ps), and from `flush_q`
-into the row register of the edge FIFO (+1,078.9 ps). The module that holds
+No sub-block of the soft decoder is laid out. In the soft decoder row of
+`make syn-ent` on e0413a1, with this release's soft decoder, the three worst
+paths run between the decoder's modules: from the unload unit's column
+register (`u_unload.col_q`) through the read-enable select of `ks_soft_dec`
+into the row enables of the APP macros (+816.2 ps), from the write unit's
+check write enable into the check RAM of the read unit (+990.6 ps), and from
+`flush_q` into the row register of the edge FIFO (+1,090.9 ps). The module that holds
 them is `ks_soft_dec` itself, with its APP, decision and hard-decision RAMs
 and the edge FIFO, and its smallest row (`soft_dec_32`, 32 lanes and Z up to
 64) had 128,383 cells when it was counted on bc1e64e, before this release's
