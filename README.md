@@ -190,7 +190,7 @@ parasitics:
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
-| Encoder | 165,280 | 31 | +1,150.4 ps | `make syn-enc` | 557df57 |
+| Encoder | 164,165 | 31 | +1,116.8 ps | `make syn-enc` | e0413a1 |
 | Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 |
 | Enterprise build whole, with the encoder, unit netlists linked into the top | 1,940,274 | 699 | +530.4 ps | `make syn-ent` (its last step is `make syn-ent-link`) | e0413a1 |
 | Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
@@ -398,11 +398,6 @@ found by a probe or a review, with its reason.
   synthesis paths, was not laid out for the reason given above. The RAM
   macro versions of its codeword buffer and input FIFO are not simulated, as
   for every other RAM wrapper.
-- The linked enterprise row (`make syn-ent-link`) was not taken again with
-  the encoder inside. It needs the netlists of the hard decoders, the soft
-  decoder, staging and recovery from `make syn-ent`, which takes hours, and
-  its timing (8.9 GB) does not run beside a layout. The enterprise top with
-  black boxes and the client build were taken again on 936dabc.
 - Program descriptor cause 2 (die out of range) cannot be reached in the
   enterprise build, whose 128 dies fill the 7-bit die field. The top-level
   test `program_desc_error` checks it on the client build only.

@@ -112,7 +112,7 @@ target, and `make synth` has not been run end to end.
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
 | `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
-| `ks_enc` | `make syn-enc` | 557df57 | 165,280 | 31 | +1,150.4 | 24,074 |
+| `ks_enc` | `make syn-enc` | e0413a1 | 164,165 | 31 | +1,116.8 | 24,090 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 | 283,080 | 104 | +530.4 | 45,886 |
@@ -128,14 +128,14 @@ changed (316,958 cells and +834.7 ps on 63e2a54), because its circulant
 list copy gained one term in its valid bit after 63e2a54 (cdc8e6c). The
 linked row of 63e2a54, without the encoder, had 1,773,042 cells, 668 macros
 and +550.4 ps. The tracker row holds the
-tracker's registered line macro inputs (19cbc71 and 217a5de). The register,
-intake, post-decode, stripe and profile rows were taken on 8a1eb0a or
-e79d039. The only later RTL change that reaches these units is in the RAM
-branch of `ks_fifo`, and the RTL of every unit is the same on e79d039 and
-63e2a54. The hard decoder, soft decoder, staging and recovery netlists of the
-linked run were synthesized again on 63e2a54 and came out identical to their
-earlier rows. The partial linked run predates d137a4c and has not been run
-again.
+tracker's registered line macro inputs (19cbc71 and 217a5de). The intake,
+post-decode and stripe rows were taken on 8a1eb0a or e79d039. The only later
+RTL change that reaches these units is in the RAM branch of `ks_fifo`, which
+the 8a1eb0a units do not use. The register and profile rows were taken on
+557df57, with the encoder's ports, and their RTL has not changed since. The
+encoder row was taken on e0413a1, after the intake's choice of cause 5
+(13239e6); on 557df57 it had 165,280 cells and +1,150.4 ps. The partial
+linked run predates d137a4c and has not been run again.
 
 The linked run holds the top with the encoder, three hard decoders, the soft
 decoder, staging and recovery, and it times every path between them. On

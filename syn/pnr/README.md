@@ -19,7 +19,7 @@ folder, and Python 3.
 
 | Target | What it runs |
 |---|---|
-| `make pnr` | The rows of `units.txt` marked `yes` under `layout` (tracker, profile, stripe, postdec, intake, regs, enc_crc and recovery_core_16), one at a time in table order, then the result table |
+| `make pnr` | The rows of `units.txt` marked `yes` under `layout` (tracker, profile, stripe, postdec, intake, regs, enc_fetch, enc_intake and recovery_core_16), one at a time in table order, then the result table |
 | `make pnr PNR_UNITS="tracker profile"` | The named units only |
 | `make pnr-report` | The result table of the runs already in the build folder, for the same units |
 | `make pnr-count` | The flow's synthesis step alone, and the cell and macro count of every row of `units.txt` |
@@ -157,9 +157,9 @@ soft decoder rows also predate this release's changes to those units, and
 only the profile, register and encoder rows were counted again. The full-size
 figures in the last column come from `make syn-<unit>` (commits in
 `syn/README.md`), except that of `recovery_core_16`, which is the count of
-the `recovery_core` row, and that of `enc_crc`, which is the `make syn-enc`
-run of the encoder of 557df57. The `recovery_core` and `enc` rows are counted
-only and are not laid out.
+the `recovery_core` row, and those of the three encoder stages, which are
+the `make syn-enc` run of the encoder of e0413a1. The `recovery_core`, `enc`
+and `enc_crc` rows are counted only and are not laid out.
 
 | Unit | Top | Parameters | Cells before layout | Counted on | Reason |
 |---|---|---|---|---|---|
@@ -170,7 +170,9 @@ only and are not laid out.
 | `intake` | `ks_intake` | enterprise | 23,533 | d137a4c | |
 | `regs` | `ks_regs` | enterprise | 31,846 | 548bcf3 | |
 | `enc` | `ks_enc` | enterprise | not counted | | count only |
-| `enc_crc` | `ks_enc_crc` | enterprise | 18,969 | 548bcf3 | 165,280 cells for the whole encoder |
+| `enc_crc` | `ks_enc_crc` | enterprise | 18,969 | 548bcf3 | 164,165 cells for the whole encoder; count only, +168.5 ps before placement |
+| `enc_fetch` | `ks_enc_fetch` | enterprise | 4,837 with 10 `fakeregfile_128x64` | 8213e31 | 164,165 cells for the whole encoder |
+| `enc_intake` | `ks_enc_intake` | enterprise | 11,166 | 8213e31 | 164,165 cells for the whole encoder |
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | bc1e64e | 327,928 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | bc1e64e | 105,739 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | bc1e64e | 251,422 cells at full size |
@@ -215,7 +217,9 @@ worst paths of its unit in `make syn-<unit>`, with the RAMs it contains.
 
 | Unit | Module | Parameters | Cells before layout | Why this module |
 |---|---|---|---|---|
-| `enc_crc` | `ks_enc_crc` (payload CRC and beat fork, with `ks_crc32` and two flop FIFOs) | enterprise | 18,969, no macro | In `make syn-enc` the worst path (+1,150.4 ps) runs from this module's beat index (`u_crc.index_q`) into the CRC's beat term register (`u_crc.u_crc32.beat_term_q`) |
+| `enc_crc` | `ks_enc_crc` (payload CRC and beat fork, with `ks_crc32` and two flop FIFOs) | enterprise | 18,969, no macro | In `make syn-enc` on e0413a1 the worst path (+1,116.8 ps) runs from the CRC state (`u_crc.u_crc32.state_q`) into its tail state register, and the third (+1,126.9 ps) from the intake's CRC job queue into the CRC's beat term register (`u_crc.u_crc32.beat_term_q`) |
+| `enc_fetch` | `ks_enc_fetch` (AXI read address generation, with the 192-beat input FIFO) | enterprise | 4,837 with 10 `fakeregfile_128x64` | In `make syn-enc` on e0413a1 four of the ten worst paths end in this module: from the read address ready (`arready_i`) into its room count (`u_fetch.room_q`, +1,118.5 ps), from the read data valid (`rvalid_i`) into the FIFO's ready (+1,238.3 ps), and from the intake's CRC job queue through the CRC stage's beat pop into the FIFO's count and read pointer (+1,167.1 and +1,245.1 ps) |
+| `enc_intake` | `ks_enc_intake` (descriptor checks, profile acquire and the job queues) | enterprise | 11,166, no macro | In `make syn-enc` on e0413a1 four of the ten worst paths end in this module: three in its output queue from the program request ready (`preq_ready_i`, +1,156.3 to +1,224.1 ps) and one in its acquire queue from the descriptor (`pdesc_i`, +1,243.9 ps) |
 | `recovery_core_16` | `ks_recovery_core` (context table, die admission and event decision) | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 17,330 with 10 `fakeregfile_32x46` | In `make syn-recovery` on 8a1eb0a the five worst paths (+419.3 to +534.1 ps) start at the recovery settings (`rec_cfg_i`) and end in this module's registers after the event decision (`ks_recovery_step`), for example `s2_entry_q` and `sreq_o` |
 
 `ks_recovery_core` has 59,942 cells and 24 macros at the enterprise sizes
@@ -229,9 +233,15 @@ end in this module (`u_core.s2_entry_q`, `rel_push_o`, `fin_o`, `sreq_o` and
 others, +407.2 to +569.6 ps). The tenth runs from the job port into the
 job's input slice in `ks_recovery` (+603.6 ps), outside this module.
 
-The encoder's CRC stage holds three of the ten worst paths of
-`make syn-enc` (165,280 cells and 31 macros, encoder RTL of 557df57). The
-other seven end in the intake's output queue and the fetch unit.
+The encoder's CRC stage holds two of the ten worst paths of `make syn-enc`
+on e0413a1 (164,165 cells and 31 macros, +1,116.8 ps), and three of them on
+557df57, before the intake's choice of cause 5 (13239e6, one select term).
+The other eight end in the fetch and intake stages, and those two stages
+are laid out (`enc_fetch` and `enc_intake`). The encoder's RTL is the same
+on 548bcf3, e0413a1 and 8213e31. On their own, timed like the CRC stage
+below on 8213e31, the fetch stage has +1,090.8 ps before placement
+(from `arready_i` into `room_q`) and the intake stage +1,258.5 ps (from the
+acquire answer `acq_rsp_i` into its `kb_q` register).
 
 On its own, the stage has a path that the whole encoder does not: the job at
 the head of the intake's queue (`job_i`) reaches the beat and job ready
