@@ -223,6 +223,8 @@ insertion delay:
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
 | Profile, full size, with the encoder's ports, fourth attempt (macros 12 um apart) | ccc9ee2 | 24,888 | 25,586 of 25,586 | 0 | +184.8 / +747.7 ps | +65.2 / +21.1 ps | pass |
+| Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 1402f79 | 6,408 | 7,221 of 7,221 | 0 | +891.1 / +1,282.1 ps | +64.6 / +6.1 ps | pass |
+| Encoder intake stage (`ks_enc_intake`) | 1402f79 | 11,258 | 11,330 of 11,330 | 0 | +943.8 / +1,330.2 ps | +96.7 / +45.0 ps | pass |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
 The tracker's first two attempts with this port rule, on its RTL before
@@ -238,10 +240,13 @@ read select of its 15 macros, which sat side by side with no cell row
 between them, and its fourth attempt, on the same RTL with the macros 12 um
 apart in a core at 30% utilization, passes. The profile, register and
 encoder rows of the table hold the RTL of this release: no commit after
-548bcf3 changes RTL. The encoder's CRC stage was
-not laid out, because on its own its job input reaches its ready outputs through
-both port budgets with +168.5 ps before placement, less than the units
-above lost on their way to a routed block (see `syn/pnr/README.md`). The
+548bcf3 changes RTL. The encoder (164,165 cells in `make syn-enc`) is laid
+out as its fetch and intake stages, where eight of its ten worst synthesis
+paths end, and both pass on their first attempt. Its CRC stage, where the
+other two end, was not laid out, because on its own its job input reaches
+its ready outputs through both port budgets with +168.5 ps before placement,
+less than the units above lost on their way to a routed block (see
+`syn/pnr/README.md`). The
 soft decoder has no sub-block that holds its worst paths under 40,000
 cells, and the hard decoder and staging, each with more than 900 ps to spare
 before placement, are not laid out.
@@ -280,9 +285,10 @@ found by a probe or a review, with its reason.
   `syn/pnr/README.md`). The encoder's CRC stage (`ks_enc_crc`) is not laid
   out. Alone, it has a path from its job input to its ready outputs that carries
   both port budgets, with +168.5 ps before placement, while the units laid
-  out lost 289 to 551 ps of setup slack between synthesis and the routed
-  block. Inside the encoder that path starts and ends at FIFOs and is not
-  among its ten worst.
+  out before it lost 289 to 551 ps of setup slack between synthesis and the
+  routed block, and the encoder's fetch and intake stages, laid out since,
+  lost 200 and 315 ps and the profile 617 ps. Inside the encoder that path
+  starts and ends at FIFOs and has +1,167.1 ps.
 - The soft decoder is not laid out in any form. It meets the period by
   +816.2 ps after synthesis, before placement (its row of `make syn-ent` on
   e0413a1; +834.7 ps in `make syn-soft-dec` on 63e2a54, before the fix of
@@ -393,11 +399,12 @@ found by a probe or a review, with its reason.
   depth of 14 cycles with three (`enc_order3`), because the unbounded proof
   with three jobs did not finish in a few minutes. A slot dispatched twice
   shows only with three jobs open.
-- The encoder is not laid out in any form. It is 165,280 cells after
-  synthesis (`make syn-enc`), and its CRC stage, which holds its worst
-  synthesis paths, was not laid out for the reason given above. The RAM
-  macro versions of its codeword buffer and input FIFO are not simulated, as
-  for every other RAM wrapper.
+- The encoder is laid out only as its fetch and intake stages. It is
+  164,165 cells after synthesis (`make syn-enc`), and its CRC stage, which
+  holds its two worst synthesis paths, was not laid out for the reason given
+  above. Its datapath (`ks_enc_core`), output and completion stages are not
+  laid out. The RAM macro versions of its codeword buffer and input FIFO are
+  not simulated, as for every other RAM wrapper.
 - Program descriptor cause 2 (die out of range) cannot be reached in the
   enterprise build, whose 128 dies fill the 7-bit die field. The top-level
   test `program_desc_error` checks it on the client build only.

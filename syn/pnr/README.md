@@ -132,6 +132,8 @@ it. The third and fourth attempts count flip-flops only.
 | `profile`, second attempt | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 | `profile`, third attempt | 2,565 | 822.9 | 783.7 to 877.7 | not read |
 | `profile`, fourth attempt | 2,565 | 1,024.5 | 952.5 to 1,235.9 | not read |
+| `enc_fetch` | 714 | 249.0 | 236.4 to 264.2 | not read |
+| `enc_intake` | 2,296 | 202.0 | 195.1 to 207.8 | not read |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
 | `recovery_core_16` | 1,810 | 280.3 | 264.1 to 296.7 | not read |
 
@@ -250,11 +252,13 @@ path starts and ends at a port and carries both port budgets. The flow's own
 synthesis step on 548bcf3, timed with `syn/flow/timing.tcl` and this
 `constraint.sdc`, gives +168.5 ps on `job_i[9]` to `in_ready_o` (16 stages,
 772.7 ps of logic) and +195.1 ps to `job_ready_o`, and the floorplan step's
-repair leaves it at +168.5 ps. The units laid out so far lost between 289
-and 551 ps of WC setup slack from synthesis to the routed block, so this
-stage was not laid out. In the encoder the same logic starts at the
-intake's CRC job queue and ends at the pop of the fetch unit's beat FIFO,
-and it is not among the ten worst paths of `make syn-enc`.
+repair leaves it at +168.5 ps. The units laid out before it lost between
+289 and 551 ps of WC setup slack from synthesis to the routed block, so this
+stage was not laid out. (The encoder's fetch and intake stages, laid out
+since, lost 200 and 315 ps, and the profile's fourth attempt 617 ps.) In
+the encoder the same logic starts at the intake's CRC job queue and ends at
+the fetch unit's beat FIFO, with +1,167.1 ps in `make syn-enc` on e0413a1,
+because there neither end carries a port budget.
 
 No sub-block of the soft decoder is laid out. In the soft decoder row of
 `make syn-ent` on e0413a1, with this release's soft decoder, the three worst
@@ -296,6 +300,8 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
 | `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
+| `enc_fetch` | 1402f79 | 6,408 | 10 | 3,545.3 | 9,323.2 | 7,221 of 7,221 | 0 | +891.1 / 0.0 | +64.6 / 0.0 | +1,282.1 / 0.0 | +6.1 / 0.0 | pass |
+| `enc_intake` | 1402f79 | 11,258 | 0 | 1,726.0 | 4,682.1 | 11,330 of 11,330 | 0 | +943.8 / 0.0 | +96.7 / 0.0 | +1,330.2 / 0.0 | +45.0 / 0.0 | pass |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -401,6 +407,20 @@ step and the result script ran again in full. It took 14 minutes before
 detailed routing and 55 in it (five iterations, from 5,712 violations to
 none; the stopped run's first iteration had also ended at 5,712), and its
 router peaked at 23,632.4 MB, near the whole memory of this machine.
+
+The encoder's fetch and intake stages (1402f79, the encoder RTL of this
+release) pass on their first attempt. The fetch stage's worst setup path at
+WC runs from the read address ready (`arready_i`) into its address register
+(`addr_q`, +891.1 ps), and its worst hold path at BC from the FIFO's write
+address copy (`u_fifo.g_ram.ram_waddr_q`) into one of the FIFO's macros
+(+6.1 ps). It took 14 minutes, 3 of them before detailed routing and 10 in
+it (seven iterations, from 1,819 violations to none), and its router peaked
+at 8,819.9 MB. The intake stage's worst setup path at WC runs from the
+order ready input (`order_ready_i`) into its order queue (`u_order`,
++943.8 ps), and its worst hold path at BC lies within the answer queue's
+write pointer (+45.0 ps). It took 13 minutes, 4 of them before detailed
+routing and 7 in it (four iterations, from 2,402 violations to none), and
+its router peaked at 4,622.1 MB.
 
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
