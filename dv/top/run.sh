@@ -77,6 +77,10 @@ tests=(
   "program_profile_open 184"
   "program_reset 185"
   "program_boundary 187"
+  "program_enable 188"
+  "program_cpl_held 189"
+  "program_no_acquire 190"
+  "program_boundary_error 191"
 )
 
 case $build in

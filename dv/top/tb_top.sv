@@ -916,6 +916,7 @@ module tb_top;
   `include "tb_rec_tests.svh"
   `include "tb_stripe_tests.svh"
   `include "tb_prog_tests.svh"
+  `include "tb_prog_flow_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1042,6 +1043,23 @@ module tb_top;
   `KS_PROG_TEST(program_boundary)
 
   `undef KS_PROG_TEST
+
+  `define KS_PROG_FLOW_TEST(name) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"name`") begin \
+      test_known = 1; \
+      prog_flow_tests::test_``name(); \
+      test_done = 1; \
+    end \
+  end
+
+  `KS_PROG_FLOW_TEST(program_enable)
+  `KS_PROG_FLOW_TEST(program_cpl_held)
+  `KS_PROG_FLOW_TEST(program_no_acquire)
+  `KS_PROG_FLOW_TEST(program_boundary_error)
+
+  `undef KS_PROG_FLOW_TEST
 
   initial begin
     int unsigned seed;
