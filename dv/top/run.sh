@@ -81,6 +81,7 @@ tests=(
   "program_cpl_held 189"
   "program_no_acquire 190"
   "program_boundary_error 191"
+  "program_open_race 192"
 )
 
 case $build in

@@ -402,4 +402,107 @@ class prog_flow_tests extends prog_tests;
     check_prog_idle("program_boundary_error");
   endtask
 
+  // Drop a job from the model's read and send queues, because the block refused it after all
+  static function void unexpect_job(prog_job j);
+    foreach (fetch_order[i]) begin
+      if (fetch_order[i] == j) begin
+        fetch_order.delete(i);
+        break;
+      end
+    end
+    foreach (unsent[i]) begin
+      if (unsent[i] == j) begin
+        unsent.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  // A program descriptor and an OPEN of its profile swept across each other
+  static task test_program_open_race();
+    int opened;
+    int refused;
+    set_noise();
+    start_program();
+    load_enc(0, enc_big());
+    load_enc(1, "enc_z32");
+    prog_backpressure();
+    u_pdesc.gap_percent = 0;
+    u_apb.idle_max = 0;
+    opened  = 0;
+    refused = 0;
+    for (int offset = -12; offset <= 20; offset++) begin
+      prog_desc_t d;
+      prog_job j;
+      apb_cmd_t cmd;
+      int unsigned id;
+      longint unsigned start;
+      bit open_taken;
+
+      // Hold the completion, so that the model learns the winner before checking it
+      u_pcpl.hold = 1;
+      reg_write(RegProfGeom, geom_word(4, 24, 32));
+      d = prog_desc(1, "enc_z32", DiesClean + (offset & 3));
+      j = prog_add(d);
+      cmd.write = 1;
+      cmd.addr = RegProfCmd;
+      cmd.data = prof_cmd(1, CmdOpen);
+
+      // Offer the descriptor ahead of the OPEN for a negative offset, after it otherwise
+      if (offset < 0) begin
+        u_pdesc.push(d);
+        repeat (-offset) @(posedge clk);
+      end
+      id = apb_issued++;
+      apb_queue.push_back(cmd);
+      if (offset >= 0) begin
+        repeat (offset) @(posedge clk);
+        u_pdesc.push(d);
+      end
+      start = cycle;
+      while ((apb_done <= id || !j.accepted) && cycle - start < 5000) @(posedge clk);
+      require(apb_done > id && j.accepted, $sformatf(
+              "offset %0d: the OPEN and the descriptor are both served", offset));
+      open_taken = !apb_slverr;
+
+      // Tell the model which of the two was served first
+      if (open_taken) begin
+        opened++;
+        on_prof_open(1);
+        if (j.cause == DescOk) begin
+          j.cause = DescBadProfile;
+          unexpect_job(j);
+        end
+      end else begin
+        refused++;
+        expect_log(ErrProfileBusy, 24'd1);
+      end
+      u_pcpl.hold = 0;
+      wait_programs(50_000, $sformatf("offset %0d", offset));
+      require(j.completed && j.cpl.status == (open_taken ? ProgDescError : ProgOk), $sformatf(
+              "offset %0d: the descriptor ends %s, because the OPEN was %s",
+              offset,
+              open_taken ? "DESC_ERROR" : "OK",
+              open_taken ? "accepted" : "refused"
+              ));
+
+      // Load the profile again after an accepted OPEN
+      if (open_taken) begin
+        reg_write(RegProfCmd, prof_cmd(1, CmdAbort));
+        on_prof_abort(1);
+        load_enc(1, "enc_z32");
+      end
+
+      // Drain the log, which takes up to two entries an offset
+      drain_log();
+    end
+    note($sformatf(
+         "program_open_race: the OPEN was accepted at %0d offsets and refused at %0d", opened,
+         refused));
+    require(opened > 0 && refused > 0, "the sweep crosses the meeting point of the two");
+    u_apb.idle_max = 3;
+    u_pdesc.gap_percent = 20;
+    check_prog_idle("program_open_race");
+  endtask
+
 endclass

@@ -1058,6 +1058,7 @@ module tb_top;
   `KS_PROG_FLOW_TEST(program_cpl_held)
   `KS_PROG_FLOW_TEST(program_no_acquire)
   `KS_PROG_FLOW_TEST(program_boundary_error)
+  `KS_PROG_FLOW_TEST(program_open_race)
 
   `undef KS_PROG_FLOW_TEST
 
