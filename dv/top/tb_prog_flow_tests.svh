@@ -92,8 +92,8 @@ class prog_flow_tests extends prog_tests;
          taken,
          prog_completions
          ));
-    require(high == 0, $sformatf("pdesc_ready_o low while CONTROL.ENABLE is clear (%0d cycles high)",
-                                 high));
+    require(high == 0, $sformatf(
+            "pdesc_ready_o low while CONTROL.ENABLE is clear (%0d cycles high)", high));
     require(u_pdesc.sent == taken, "no program descriptor taken while CONTROL.ENABLE is clear");
     require(prog_live() == 0, "every job taken before the clear completes while it is clear");
     require(prog_completions == taken, "one completion for each descriptor taken");
@@ -112,8 +112,13 @@ class prog_flow_tests extends prog_tests;
     for (int i = 0; i < 24; i++) begin
       if (i % 5 == 3) begin
         prog_desc_t d;
-        d = failing_desc(i % 2, i % 2 ? "enc_z32" : enc_big(), DiesClean + i % 4, 0,
-                         i % 2 ? RespSlvErr : RespDecErr);
+        d = failing_desc(
+            i % 2,
+            i % 2 ? "enc_z32" : enc_big(),
+            DiesClean + i % 4,
+            0,
+            i % 2 ? RespSlvErr : RespDecErr
+        );
         prog_push(d);
         bad.push_back(d);
       end else begin
@@ -169,7 +174,7 @@ class prog_flow_tests extends prog_tests;
     prog_push(misaligned);
     bad = failing_desc(1, "enc_z32", DiesClean + 1, int'(beats) - 1, RespSlvErr);
     prog_push(bad);
-    good = prog_submit(1, "enc_z32", DiesClean + 2);
+    good  = prog_submit(1, "enc_z32", DiesClean + 2);
 
     // Wait for the failed read's last beat and the good plane's last beat
     start = cycle;
@@ -189,13 +194,14 @@ class prog_flow_tests extends prog_tests;
     check_prog_stats("completions held");
     reg_expect(RegProfValid, 32'h0000_0003, '1, "PROF_VALID with every completion queued");
     drain_log();
-    require(logged(ErrDescriptor, misaligned.tag), "ErrDescriptor logged before its completion leaves"
-            );
+    require(logged(ErrDescriptor, misaligned.tag),
+            "ErrDescriptor logged before its completion leaves");
     require(logged(ErrProgRead, bad.tag), "ErrProgRead logged before its completion leaves");
 
     // The OPEN is accepted while the completions still wait
     load_enc(1, "enc_z32");
-    for (int i = 0; i < 2; i++) later.push_back(prog_submit(i, i ? "enc_z32" : enc_big(), DiesClean));
+    for (int i = 0; i < 2; i++)
+      later.push_back(prog_submit(i, i ? "enc_z32" : enc_big(), DiesClean));
     repeat (500) @(posedge clk);
     require(prog_completions == 0, "no completion leaves while the port is held");
     u_pcpl.hold = 0;
@@ -280,8 +286,8 @@ class prog_flow_tests extends prog_tests;
 
   // Descriptors with a bad die or source acquire nothing, so their profile can be reopened
   static task test_program_no_acquire();
-    prog_desc_t held[$];
-    prog_desc_t errs[$];
+    prog_desc_t held [$];
+    prog_desc_t errs [$];
     prog_desc_t good;
     set_noise();
     start_program();
@@ -429,7 +435,7 @@ class prog_flow_tests extends prog_tests;
     prog_backpressure();
     u_pdesc.gap_percent = 0;
     u_apb.idle_max = 0;
-    opened  = 0;
+    opened = 0;
     refused = 0;
     for (int offset = -12; offset <= 20; offset++) begin
       prog_desc_t d;
@@ -497,8 +503,10 @@ class prog_flow_tests extends prog_tests;
       drain_log();
     end
     note($sformatf(
-         "program_open_race: the OPEN was accepted at %0d offsets and refused at %0d", opened,
-         refused));
+         "program_open_race: the OPEN was accepted at %0d offsets and refused at %0d",
+         opened,
+         refused
+         ));
     require(opened > 0 && refused > 0, "the sweep crosses the meeting point of the two");
     u_apb.idle_max = 3;
     u_pdesc.gap_percent = 20;
