@@ -198,8 +198,23 @@ class prog_flow_tests extends prog_tests;
             "ErrDescriptor logged before its completion leaves");
     require(logged(ErrProgRead, bad.tag), "ErrProgRead logged before its completion leaves");
 
-    // The OPEN is accepted while the completions still wait
-    load_enc(1, "enc_z32");
+    // The OPEN is accepted while the completions still wait. On a refusal, carry on with the
+    // profile as loaded, so that the rest of the test is still checked.
+    begin
+      logic [31:0] rdata;
+      bit slverr;
+      reg_write(RegProfGeom, geom_word(4, 24, 32));
+      apb_op(1, RegProfCmd, prof_cmd(1, CmdOpen), rdata, slverr);
+      if (slverr) begin
+        fail("apb: OPEN of profile 1 refused with every completion queued");
+        expect_log(ErrProfileBusy, 24'd1);
+      end else begin
+        on_prof_open(1);
+        reg_write(RegProfCmd, prof_cmd(1, CmdAbort));
+        on_prof_abort(1);
+        load_enc(1, "enc_z32");
+      end
+    end
     for (int i = 0; i < 2; i++)
       later.push_back(prog_submit(i, i ? "enc_z32" : enc_big(), DiesClean));
     repeat (500) @(posedge clk);
