@@ -1963,7 +1963,11 @@ that passes is sent to the encoding datapath (``ks_enc_core``) as an
 parity structure (``parity_info_t``: shifts a and b and row r) from the
 acquire answer, so the datapath never reads a later job's column map for an
 earlier job. Every job, DESC_ERROR included, takes a place in the in-order
-completion queue when it is accepted.
+completion queue when the intake decides it, after its checks and its
+acquire answer. The intake counts each job from its decision until its
+completion leaves ``pcpl_valid_o`` and decides no further descriptor while
+eight jobs are open, and the completion queue has eight places, so a job's completion is queued at its last plane beat even while
+``pcpl_ready_i`` is held low.
 
 The fetch stage issues the AR bursts of each job in order. It reserves room
 for a whole burst in the input FIFO (192 beats, in RAM) before the burst's

@@ -250,7 +250,7 @@ unless noted.
    * - ``program_enable``
      - ``CONTROL.ENABLE`` cleared after three of ten queued program descriptors are taken, with backpressure on every program stream. From the second cycle after the write, ``pdesc_ready_o`` must stay low and no descriptor may be taken, and every job already taken must complete while the enable stays clear. The rest are taken once it is set. The enable is then cleared and set at random intervals while 24 programs run, a fifth of them with SLVERR or DECERR on their first beat, with the same check in every window of at least three. Every good page is read back OK
    * - ``program_cpl_held``
-     - The completion port held closed behind a misaligned job, a job whose last beat answers SLVERR and a good job. The good plane must still be sent, and before any completion leaves ``STAT_PROG_CPL`` must read zero, ``PROF_VALID`` must show no profile in use, both error log entries must be in the log and an OPEN of the profile must be accepted. The completions then leave in order. A second round resets the block with completions waiting at the closed port, read bursts open and a plane part sent, presents a program descriptor and a ``PROF_VALID`` read (which must return 0) in the first cycle after reset, and checks the traffic after it and its read-back. It fails on both builds and is listed in ``dv/top/known_failing.txt``, because the third job's profile use stays set until the first completion leaves the port
+     - The completion port held closed behind a misaligned job, a job whose last beat answers SLVERR and a good job. The good plane must still be sent, and before any completion leaves ``STAT_PROG_CPL`` must read zero, ``PROF_VALID`` must show no profile in use, both error log entries must be in the log and an OPEN of the profile must be accepted. The completions then leave in order. A second round resets the block with completions waiting at the closed port, read bursts open and a plane part sent, presents a program descriptor and a ``PROF_VALID`` read (which must return 0) in the first cycle after reset, and checks the traffic after it and its read-back.
    * - ``program_no_acquire``
      - Descriptors on profile 1 with a misaligned source (and, in the client build, a die out of range) queued behind two jobs held at the channel, followed by a good job on profile 2. Once profile 2 shows a use, which shows that the bad descriptors ahead of it have been checked, ``PROF_VALID`` must show profile 1 unused and an OPEN of profile 1 must be accepted while the bad descriptors wait. They then complete DESC_ERROR with their own causes, in order behind the held jobs
    * - ``program_boundary_error``

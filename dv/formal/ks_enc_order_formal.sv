@@ -236,7 +236,9 @@ module ks_enc_order_formal
       .fin_o       (fin)
   );
 
-  ks_enc_cpl u_cpl (
+  ks_enc_cpl #(
+      .CPL_DEPTH(MAX_JOBS)
+  ) u_cpl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .order_valid_i(order_count_q != '0),

@@ -135,7 +135,8 @@ module ks_enc
       .out_job_o      (out_job),
       .order_valid_o  (order_valid),
       .order_ready_i  (order_ready),
-      .order_o        (order)
+      .order_o        (order),
+      .cpl_done_i     (pcpl_valid_o && pcpl_ready_i)
   );
 
   ks_enc_fetch u_fetch (

@@ -5,7 +5,9 @@
 module ks_enc_cpl
   import ks_pkg::*;
   import ks_enc_pkg::*;
-(
+#(
+    parameter int unsigned CPL_DEPTH = EncJobs
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -29,9 +31,8 @@ module ks_enc_cpl
     output err_t err_o
 );
 
-  localparam int unsigned CplDepth = 2;
   localparam int unsigned RelDepth = 2;
-  localparam int unsigned CplCountW = $clog2(CplDepth + 1);
+  localparam int unsigned CplCountW = $clog2(CPL_DEPTH + 1);
   localparam int unsigned RelCountW = $clog2(RelDepth + 1);
 
   typedef struct packed {
@@ -74,7 +75,7 @@ module ks_enc_cpl
 
   ks_fifo #(
       .WIDTH($bits(cpl_entry_t)),
-      .DEPTH(CplDepth)
+      .DEPTH(CPL_DEPTH)
   ) u_cpl (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -41,7 +41,9 @@ module ks_enc_intake
 
     output logic       order_valid_o,
     input  logic       order_ready_i,
-    output enc_order_t order_o
+    output enc_order_t order_o,
+
+    input logic cpl_done_i
 );
 
   // Descriptors between acceptance and decision
@@ -116,6 +118,8 @@ module ks_enc_intake
   logic [JobQueueW-1:0] crc_count;
   logic [OrderW-1:0] out_count;
   logic [OrderW-1:0] order_count;
+  logic [OrderW-1:0] open_d, open_q;
+  logic open_room_q;
 
   // Check the die, then the alignment
   always_comb begin
@@ -253,7 +257,7 @@ module ks_enc_intake
 
   always_comb begin
     decide = 1'b0;
-    if (pending_valid && (!needs_answer || answer_valid) && order_in_ready) begin
+    if (pending_valid && (!needs_answer || answer_valid) && order_in_ready && open_room_q) begin
       decide = !accept || queues_ready;
     end
   end
@@ -263,6 +267,20 @@ module ks_enc_intake
       seq_q <= '0;
     end else if (decide) begin
       seq_q <= seq_q + 1'b1;
+    end
+  end
+
+  // Count each job from its decision until its completion leaves the port,
+  // so that the completion queue has a place for every open job
+  assign open_d = open_q + OrderW'(decide) - OrderW'(cpl_done_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      open_room_q <= 1'b0;
+    end else begin
+      open_q <= open_d;
+      open_room_q <= open_d < OrderW'(EncJobs);
     end
   end
 
@@ -416,6 +434,9 @@ module ks_enc_intake
       accept_parity_row_a,
       decide && accept |-> answer_head.rsp.parity.row_r != '0 && answer_head.rsp.parity.row_r < answer_head.rsp.geom.mb - 1'b1)
   `KS_ASSERT(order_bound_a, 32'(order_count) <= EncJobs)
+  `KS_ASSERT(open_bound_a, 32'(open_q) <= EncJobs)
+  `KS_ASSERT(open_covers_order_a, order_count <= open_q)
+  `KS_ASSERT(done_when_open_a, cpl_done_i |-> open_q != '0)
 
   // Cover a descriptor of every cause
   `KS_COVER(cause_die_c, decide && cause == DescBadDie)
@@ -423,6 +444,7 @@ module ks_enc_intake
   `KS_COVER(cause_profile_c, decide && cause == DescBadProfile)
   `KS_COVER(cause_encodable_c, decide && cause == DescNotEncodable)
   `KS_COVER(empty_data_c, decide && accept && answer_head.data_beats == '0)
+  `KS_COVER(jobs_full_c, pending_valid && !open_room_q)
 
   logic unused_counts;
   assign unused_counts = ^{core_count, fetch_count, crc_count, out_count};

@@ -410,20 +410,6 @@ found by a probe or a review, with its reason.
   test `program_desc_error` checks it on the client build only.
 - The gate-level wrapper carries the program ports, but `make gate` was not
   run again, so no program job has run on a netlist.
-- A program job's profile use, error log entry and completion wait when the
-  completion port is held behind two finished jobs. The top-level test
-  `program_cpl_held` fails on both builds for this reason and is listed in
-  `dv/top/known_failing.txt`: with `pcpl_ready_i` low behind three program
-  jobs, the third job's plane is sent whole, but its profile stays in use
-  (`PROF_VALID`, and an OPEN of it is refused) until the first completion
-  leaves the port, where the specification releases it when the completion
-  is queued at its last plane beat. The encoder's completion queue
-  (`ks_enc_cpl`) has two places, and the intake bounds the jobs it takes by
-  its own order queue of eight, which a job leaves when its completion is
-  queued, so no place is kept for every job taken. The fix needs both: the
-  intake must count a job until its completion leaves the port, and the
-  completion queue must hold that many. It was found after the encoder's
-  synthesis and layout rows were taken and is not fixed in this release.
 - A program descriptor is still accepted in the cycle after the encoder sees
   `CONTROL.ENABLE` clear, because `pdesc_ready_o` is a flop, as
   `desc_ready_o` is.
