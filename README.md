@@ -223,6 +223,7 @@ insertion delay:
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
 | Profile, full size, with the encoder's ports, fourth attempt (macros 12 um apart) | ccc9ee2 | 24,888 | 25,586 of 25,586 | 0 | +184.8 / +747.7 ps | +65.2 / +21.1 ps | pass |
+| Intake, full size | 1402f79 | 24,264 | 24,611 of 24,611 | 0 | +679.5 / +1,126.7 ps | +80.5 / +4.9 ps | pass |
 | Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 1402f79 | 6,408 | 7,221 of 7,221 | 0 | +891.1 / +1,282.1 ps | +64.6 / +6.1 ps | pass |
 | Encoder intake stage (`ks_enc_intake`) | 1402f79 | 11,258 | 11,330 of 11,330 | 0 | +943.8 / +1,330.2 ps | +96.7 / +45.0 ps | pass |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
@@ -233,7 +234,8 @@ paths into its line macros, whose clocks arrive 100 to 250 ps after the
 flip-flops. Its third attempt drives every line macro input from a flop.
 The tracker and intake also passed in an earlier round of `make pnr`, with
 every port delay counted from the clock edge (tracker +32.8 ps WC setup on RTL
-before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean).
+before 67d0caa, intake +810.6 ps on d137a4c, both routed and DRC clean), and
+the intake passes again with this port rule on its first attempt.
 The registers passed on their first attempt. The profile's third attempt
 missed setup at WC by 286.9 ps from the list RAM's row select through the
 read select of its 15 macros, which sat side by side with no cell row
@@ -264,7 +266,8 @@ found by a probe or a review, with its reason.
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
 - Layout with this release's port rule passes for recovery's event
-  pipeline, post-decode, stripe, the tracker, the registers and the profile.
+  pipeline, post-decode, stripe, the tracker, intake, the registers, the
+  profile and the encoder's fetch and intake stages.
   The tracker's pass is thin and the profile's took four runs. The tracker
   passed on its third and last attempt (217a5de) with +1.0 ps of
   hold at BC, into the read enable of one line macro whose clock arrives

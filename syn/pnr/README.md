@@ -132,6 +132,7 @@ it. The third and fourth attempts count flip-flops only.
 | `profile`, second attempt | 2,126 | 1,059.4 | 934.0 to 1,417.6 | 730.6 |
 | `profile`, third attempt | 2,565 | 822.9 | 783.7 to 877.7 | not read |
 | `profile`, fourth attempt | 2,565 | 1,024.5 | 952.5 to 1,235.9 | not read |
+| `intake` | 4,365 | 346.2 | 322.8 to 375.8 | not read |
 | `enc_fetch` | 714 | 249.0 | 236.4 to 264.2 | not read |
 | `enc_intake` | 2,296 | 202.0 | 195.1 to 207.8 | not read |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
@@ -300,6 +301,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
 | `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
+| `intake` | 1402f79 | 24,264 | 6 | 5,103.3 | 13,266.0 | 24,611 of 24,611 | 0 | +679.5 / 0.0 | +80.5 / 0.0 | +1,126.7 / 0.0 | +4.9 / 0.0 | pass |
 | `enc_fetch` | 1402f79 | 6,408 | 10 | 3,545.3 | 9,323.2 | 7,221 of 7,221 | 0 | +891.1 / 0.0 | +64.6 / 0.0 | +1,282.1 / 0.0 | +6.1 / 0.0 | pass |
 | `enc_intake` | 1402f79 | 11,258 | 0 | 1,726.0 | 4,682.1 | 11,330 of 11,330 | 0 | +943.8 / 0.0 | +96.7 / 0.0 | +1,330.2 / 0.0 | +45.0 / 0.0 | pass |
 
@@ -407,6 +409,15 @@ step and the result script ran again in full. It took 14 minutes before
 detailed routing and 55 in it (five iterations, from 5,712 violations to
 none; the stopped run's first iteration had also ended at 5,712), and its
 router peaked at 23,632.4 MB, near the whole memory of this machine.
+
+Intake (1402f79, its RTL of this release) passes on its first attempt with
+this port rule. Its worst setup path at WC runs from the context release
+input (`crel_i`) into the flop array of its context recycle queue
+(`u_recycle`, +679.5 ps), and its worst hold path at BC from the pending
+descriptor register (`u_pending.out_data_o`) into a macro of its context
+information RAM (`u_info`, +4.9 ps). It took 27 minutes, 8 of them before
+detailed routing and 15 in it (five iterations, from 5,293 violations to
+none), and its router peaked at 8,989.4 MB.
 
 The encoder's fetch and intake stages (1402f79, the encoder RTL of this
 release) pass on their first attempt. The fetch stage's worst setup path at
