@@ -255,6 +255,8 @@ unless noted.
      - ``RECOVERY_PER_DIE`` = 1 while a job holds the place of its die with its soft read held. Two later jobs of the die, started with ``READ_BUDGET`` = 1, fail their first decodes (seen in ``STAT_HARD_ITER``) and must still wait, one plain and one that names a stripe. Once the first job ends UNCORRECTABLE at the soft decode, the plain job completes UNCORRECTABLE after it with one read and the stripe job is rebuilt
    * - ``stripe_verdicts``
      - Eight rounds of stripes of 32, 31, 32 and 16 members (32 stripe jobs), with up to 2 x ``MEMBER_CTX`` host jobs kept in flight until every stripe job has completed, a shorter channel latency and write responses delayed by 1 to 60 cycles, so that the verdicts of written and member payloads meet at the post-decode check. Every job must complete OK. A monitor in ``dv/top/tb_top.sv`` watches the verdict merge inside ``ks_postdec`` in every test and fails when the verdicts taken at two meetings in a row are of the same kind, because the specification makes them alternate. The test prints the number of meetings
+   * - ``stripe_stop_decode``
+     - Members stopped by stripe rebuild while their decodes run and must fail. Two stripe jobs, whose own reads end in an error beat, each have one member on a held die that reads an erased page. Once the other members have ended their reads with uncorrectable planes, the held read is let go, the ERASED member fails the stripe, and the others are stopped in mid-decode. In the first stripe (width 4, ``READ_BUDGET`` = 4) two members decode hard reads, and in the second (width 3) one member decodes its soft read, sent there by ``READ_BUDGET`` = 2, ``RETRY_COUNT`` = 0 and ``VALLEY_MAX`` = 0. ``HARD_CTRL`` and ``SOFT_CTRL`` raise both iteration limits to 255 so that every stop arrives before the decode ends. The completion port is held while each stripe fails and is ready 30 % of the time otherwise. Each job must complete UNCORRECTABLE at step stripe with its own read only, zero iterations, corrected bits and syndrome weight and the offsets of its read, and ``STAT_CPL`` must count it only at the handshake. Each stopped member must send one UNCORRECTABLE finish on ``mfin`` and make no read or tracker lookup after its decode. ``STAT_READS``, ``STAT_SOFT_READS`` and the tracker lookups must rise by exactly the reads and lookups made before the stops, and ``STAT_HARD_ITER``, ``STAT_HARD_CORR``, ``STAT_SOFT_ITER`` and ``STAT_SOFT_CORR`` by the reference model's decodes of those reads. A monitor in ``dv/top/tb_top.sv`` counts the failed decodes that recovery takes for a stopped member context, and the test requires one for each stopped member
 
 Stripe rebuild in the model
 ---------------------------

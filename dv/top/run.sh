@@ -70,6 +70,7 @@ tests=(
   "stripe_stop_slot 171"
   "stripe_late_place 172"
   "stripe_verdicts 175"
+  "stripe_stop_decode 176"
   "program_readback 180"
   "program_interleave 181"
   "program_read_error 182"

@@ -1062,4 +1062,257 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_verdicts");
   endtask
 
+  // Counters that the stop rounds compare, in one snapshot
+  typedef struct {
+    logic [31:0] uncorrectable;
+    logic [31:0] reads;
+    logic [31:0] soft_reads;
+    logic [31:0] hard_iter;
+    logic [31:0] hard_corr;
+    logic [31:0] soft_iter;
+    logic [31:0] soft_corr;
+    logic [31:0] rebuilds;
+    logic [31:0] timeouts;
+    longint unsigned lookups;
+  } stop_counts_t;
+
+  static task read_stop_counts(output stop_counts_t c);
+    reg_read(AddrStatCplBase + 12'(4 * int'(StatusUncorrectable)), c.uncorrectable);
+    reg_read(AddrStatReads, c.reads);
+    reg_read(AddrStatSoftReads, c.soft_reads);
+    reg_read(AddrStatHardIter, c.hard_iter);
+    reg_read(AddrStatHardCorr, c.hard_corr);
+    reg_read(AddrStatSoftIter, c.soft_iter);
+    reg_read(AddrStatSoftCorr, c.soft_corr);
+    reg_read(AddrStatRebuilds, c.rebuilds);
+    reg_read(AddrStatTimeouts, c.timeouts);
+    read_lookups(c.lookups);
+  endtask
+
+  static function void expect_delta(string what, longint unsigned start_value,
+                                    longint unsigned end_value, longint unsigned want);
+    if (end_value - start_value != want) begin
+      fail($sformatf(
+           "stripe_stop_decode: %s rose by %0d, expected %0d", what, end_value - start_value, want
+           ));
+    end
+  endfunction
+
+  // One stripe of width 3 or 4 whose members 1 to width - 2 fail their decodes and whose last
+  // member, on a held die, reads an erased page. The held read is let go while the failing
+  // decodes run, so the ERASED member fails the stripe and the others are stopped in flight.
+  static task stop_round(input string what, input int width, input int first_die,
+                         input bit use_soft);
+    ks_ref_stripe_pkg::stripe_run run;
+    stop_counts_t at_start, at_stop, at_end;
+    beat_t plane[$];
+    desc_t a;
+    longint unsigned start;
+    longint unsigned want_hard_iter, want_hard_corr, want_soft_iter, want_soft_corr;
+    int mark;
+    int fails_before;
+    int decoding;
+    int last;
+    int reads_each;
+    ref_job own;
+    decoding = width - 2;
+    last = width - 1;
+    reads_each = use_soft ? 2 : 1;
+    read_stop_counts(at_start);
+    mark = member_finishes.size();
+    fails_before = int'(stopped_decode_fails);
+
+    // Spoil the members and hold the last one's die
+    a = submit_stripe(0, group_of(0, width, use_soft ? 1 : 0), 0, first_die, OwnErrorBeat, -1, 0);
+    for (int k = 1; k <= decoding; k++) begin
+      garbage_plane(get_profile("z32"), plane);
+      ks_nand_pkg::force_plane(first_die + k, int'(a.row), a.cw_index, a.page_type, plane);
+    end
+    erased_page(get_profile("z32"), plane);
+    ks_nand_pkg::force_plane(first_die + last, int'(a.row), a.cw_index, a.page_type, plane);
+    u_chan.hold_die(first_die + last);
+    u_desc.push(a);
+
+    // Wait until every failing member has ended its last read, which starts its last decode
+    start = cycle;
+    forever begin
+      bit ready;
+      run   = run_of(a);
+      ready = run != null && run.members.exists(last);
+      for (int k = 1; k <= decoding && ready; k++) begin
+        ready = run.members.exists(k) && run.members[k].job.reads.size() == reads_each &&
+            !ks_ref_stripe_pkg::read_outstanding(run.members[k]);
+      end
+      if (ready) break;
+      if (cycle - start > 200_000) begin
+        fail($sformatf("%s: failing members did not end their reads", what));
+        break;
+      end
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    read_stop_counts(at_stop);
+    if (use_soft)
+      expect_delta("STAT_SOFT_ITER before the stop", at_start.soft_iter, at_stop.soft_iter, 0);
+    else expect_delta("STAT_HARD_ITER before the stop", at_start.hard_iter, at_stop.hard_iter, 0);
+    note($sformatf(
+         "%s: %0d members decoding %s reads, letting the erased member read",
+         what,
+         decoding,
+         use_soft ? "soft" : "hard"
+         ));
+
+    // Fail the stripe with the completion port held
+    u_cpl.hold = 1;
+    u_chan.release_die(first_die + last);
+    start = cycle;
+    while (member_finishes.size() < mark + width - 1 && cycle - start < 400_000) @(posedge clk);
+    require(member_finishes.size() == mark + width - 1, $sformatf(
+            "%s: %0d member finishes, expected %0d", what, member_finishes.size() - mark, width - 1
+            ));
+    repeat (50) @(posedge clk);
+    require(!done(a), "stripe job held at the completion port");
+    reg_expect(AddrStatCplBase + 12'(4 * int'(StatusUncorrectable)), at_start.uncorrectable, '1,
+               "STAT_CPL UNCORRECTABLE while the completion is held");
+    u_cpl.hold = 0;
+    wait_done(a);
+    show_run(a);
+
+    // Check the job's completion
+    expect_cpl(a, StatusUncorrectable, StepStripe);
+    own = jobs[int'(a.tag)];
+    if (own.completed) begin
+      if (own.cpl.reads != 1 || own.cpl.iterations != 0 || own.cpl.corrected != 0 ||
+          own.cpl.syndrome_weight != 0) begin
+        fail($sformatf(
+             "%s: completion reads %0d iterations %0d corrected %0d syndrome weight %0d, expected 1 0 0 0",
+             what,
+             own.cpl.reads,
+             own.cpl.iterations,
+             own.cpl.corrected,
+             own.cpl.syndrome_weight
+             ));
+      end
+      if (own.reads.size() != 1 || own.cpl.offsets != own.reads[0].r.req.offsets) begin
+        fail($sformatf(
+             "%s: completion offsets 0x%08x are not those of the job's own read",
+             what,
+             own.cpl.offsets
+             ));
+      end
+    end
+
+    // Check each member read once per step it reached and finished once
+    run = run_of(a);
+    require(run != null && run.members.size() == width - 1, $sformatf("%s: every member read", what
+            ));
+    want_hard_iter = 0;
+    want_hard_corr = 0;
+    want_soft_iter = 0;
+    want_soft_corr = 0;
+    if (run != null) begin
+      foreach (run.members[k]) begin
+        ks_ref_stripe_pkg::member_run m;
+        int want_reads;
+        int seen;
+        status_e want_status;
+        m = run.members[k];
+        want_reads = k == last ? 1 : reads_each;
+        if (m.job.reads.size() != want_reads) begin
+          fail(
+              $sformatf(
+              "%s: member %0d made %0d reads, expected %0d", what, k, m.job.reads.size(), want_reads
+              ));
+        end
+        want_status = k == last ? StatusErased : StatusUncorrectable;
+        seen = 0;
+        for (int i = mark; i < member_finishes.size(); i++) begin
+          if (int'(member_finishes[i].ctx) != m.ctx) continue;
+          seen++;
+          if (member_finishes[i].status != want_status) begin
+            fail($sformatf(
+                 "%s: member %0d on context %0d finished with status %0d, expected %0d",
+                 what,
+                 k,
+                 m.ctx,
+                 member_finishes[i].status,
+                 want_status
+                 ));
+          end
+        end
+        if (seen != 1) begin
+          fail($sformatf("%s: member %0d on context %0d finished %0d times", what, k, m.ctx, seen));
+        end
+
+        // Work out the decodes of each stopped member from the model
+        if (k != last) begin
+          for (int r = 0; r < m.job.reads.size() && r < want_reads; r++) begin
+            ks_ref_pkg::ref_decode dec;
+            dec = ks_ref_pkg::decode_of(m.job, m.job.reads[r], ks_ref_pkg::history.size() - 1,
+                                        r == 0);
+            if (dec.converged || dec.erased) begin
+              fail($sformatf(
+                   "%s: member %0d read %0d %s in the model, the test needs a failure",
+                   what,
+                   k,
+                   r,
+                   dec.erased ? "is erased" : "converges"
+                   ));
+            end
+            if (dec.is_soft) begin
+              want_soft_iter += dec.iterations;
+              want_soft_corr += dec.corrected;
+            end else begin
+              want_hard_iter += dec.iterations;
+              want_hard_corr += dec.corrected;
+            end
+          end
+        end
+      end
+    end
+    expect_delta("stopped decodes taken", fails_before, stopped_decode_fails, decoding);
+
+    // Check the counters: one lookup of each member and of the job, a second one only for a
+    // member that failed a decode before it was stopped, and no read after the stop
+    read_stop_counts(at_end);
+    expect_delta("STAT_CPL UNCORRECTABLE", at_start.uncorrectable, at_end.uncorrectable, 1);
+    expect_delta("STAT_READS", at_start.reads, at_end.reads, 1 + decoding * reads_each + 1);
+    expect_delta("STAT_SOFT_READS", at_start.soft_reads, at_end.soft_reads,
+                 use_soft ? decoding : 0);
+    expect_delta("STAT_HARD_ITER", at_start.hard_iter, at_end.hard_iter, want_hard_iter);
+    expect_delta("STAT_HARD_CORR", at_start.hard_corr, at_end.hard_corr, want_hard_corr);
+    expect_delta("STAT_SOFT_ITER", at_start.soft_iter, at_end.soft_iter, want_soft_iter);
+    expect_delta("STAT_SOFT_CORR", at_start.soft_corr, at_end.soft_corr, want_soft_corr);
+    expect_delta("STAT_REBUILDS", at_start.rebuilds, at_end.rebuilds, 0);
+    expect_delta("STAT_TIMEOUTS", at_start.timeouts, at_end.timeouts, 0);
+    expect_delta("tracker lookups", at_start.lookups, at_end.lookups,
+                 1 + (width - 1) + (use_soft ? decoding : 0));
+    note($sformatf(
+         "%s: stopped decodes sum %0d hard and %0d soft iterations",
+         what,
+         want_hard_iter,
+         want_soft_iter
+         ));
+  endtask
+
+  // Members stopped while their decodes run end at the decode result without another read
+  static task test_stripe_stop_decode();
+    start_stripe(4);
+    u_cpl.ready_percent = 30;
+
+    // Lengthen every failing decode to its limit of 255 iterations
+    reg_write(AddrHardCtrl, 32'd255);
+    reg_write(AddrSoftCtrl, 32'h0000_0BFF);
+    stop_round("stripe_stop_decode hard", 4, 0, 0);
+
+    // Send each failing member straight from its first read to a soft read
+    reg_write(AddrReadBudget, 32'd2);
+    reg_write(AddrRetryCount, 32'd0);
+    reg_write(AddrValleyCtrl, 32'h0000_0400);
+    stop_round("stripe_stop_decode soft", 3, 8, 1);
+    u_cpl.ready_percent = 70;
+    finish_stripe("stripe_stop_decode");
+  endtask
+
+
 endclass

@@ -477,6 +477,25 @@ module tb_top;
   end
 `endif
 
+  // Count the failed decodes that the sequencer takes for a stopped member context, and log
+  // every member finish that leaves for stripe rebuild
+  longint unsigned stopped_decode_fails = 0;
+  finish_t member_finishes[$];
+`ifndef KS_GATE
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_ldpc.u_recovery.u_core.s1_valid_q && !u_dut.u_ldpc.u_recovery.u_core.stale &&
+          u_dut.u_ldpc.u_recovery.u_core.u_step.fail &&
+          u_dut.u_ldpc.u_recovery.u_core.cur.aborted) begin
+        stopped_decode_fails++;
+      end
+      if (u_dut.u_ldpc.mfin_valid && u_dut.u_ldpc.mfin_ready) begin
+        member_finishes.push_back(u_dut.u_ldpc.mfin);
+      end
+    end
+  end
+`endif
+
   // Stop a hung test
   longint unsigned watchdog_limit = 2_000_000;
   always @(posedge clk) begin
@@ -876,6 +895,9 @@ module tb_top;
           decode_count ? real'(iteration_sum) / real'(decode_count) : 0.0);
       $display("summary: %0d cycles, %0d reads, %0d beats, %0d bursts", cycle, u_chan.reads_issued,
                u_chan.beats_sent, u_mem.bursts);
+      if (stopped_decode_fails > 0) begin
+        $display("stopped members: %0d failed decodes taken", stopped_decode_fails);
+      end
       if (error_count == 0) $display("TEST PASSED: %s on %s", test_name, BuildName);
       else $display("TEST FAILED: %s on %s with %0d errors", test_name, BuildName, error_count);
       $finish;
@@ -1019,6 +1041,7 @@ module tb_top;
   `KS_STRIPE_TEST(stripe_stop_slot)
   `KS_STRIPE_TEST(stripe_late_place)
   `KS_STRIPE_TEST(stripe_verdicts)
+  `KS_STRIPE_TEST(stripe_stop_decode)
 
   `undef KS_STRIPE_TEST
 
