@@ -477,17 +477,18 @@ module tb_top;
   end
 `endif
 
-  // Count the failed decodes that the sequencer takes for a stopped member context, and log
-  // every member finish that leaves for stripe rebuild
+  // Count the events that the sequencer takes for a stopped member context, by kind, with the
+  // failed decodes among them, and log every member finish that leaves for stripe rebuild
   longint unsigned stopped_decode_fails = 0;
+  longint unsigned stopped_events[string];
   finish_t member_finishes[$];
 `ifndef KS_GATE
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.u_ldpc.u_recovery.u_core.s1_valid_q && !u_dut.u_ldpc.u_recovery.u_core.stale &&
-          u_dut.u_ldpc.u_recovery.u_core.u_step.fail &&
           u_dut.u_ldpc.u_recovery.u_core.cur.aborted) begin
-        stopped_decode_fails++;
+        stopped_events[u_dut.u_ldpc.u_recovery.u_core.event_q.kind.name()]++;
+        if (u_dut.u_ldpc.u_recovery.u_core.u_step.fail) stopped_decode_fails++;
       end
       if (u_dut.u_ldpc.mfin_valid && u_dut.u_ldpc.mfin_ready) begin
         member_finishes.push_back(u_dut.u_ldpc.mfin);
@@ -895,8 +896,14 @@ module tb_top;
           decode_count ? real'(iteration_sum) / real'(decode_count) : 0.0);
       $display("summary: %0d cycles, %0d reads, %0d beats, %0d bursts", cycle, u_chan.reads_issued,
                u_chan.beats_sent, u_mem.bursts);
-      if (stopped_decode_fails > 0) begin
-        $display("stopped members: %0d failed decodes taken", stopped_decode_fails);
+      if (stopped_events.size() > 0) begin
+        string kinds;
+        kinds = "";
+        foreach (stopped_events[kind]) begin
+          kinds = {kinds, $sformatf(" %s %0d", kind, stopped_events[kind])};
+        end
+        $display("stopped members: events taken%s, %0d failed decodes among them", kinds,
+                 stopped_decode_fails);
       end
       if (error_count == 0) $display("TEST PASSED: %s on %s", test_name, BuildName);
       else $display("TEST FAILED: %s on %s with %0d errors", test_name, BuildName, error_count);
