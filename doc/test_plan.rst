@@ -845,7 +845,7 @@ behaviours without a test unless the reason says otherwise.
    * - Place
      - What is not reached
    * - ``ks_recovery_step.sv`` lines 351 to 355
-     - A failed decode of a member context that the stripe unit has already stopped. The run under `Coverage results`_ counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. A later run of both top-level suites, with ``stripe_stop_decode`` added, counts them in ``program_reset`` and ``stripe_stop_decode`` in the client build, and in ``program_reset``, ``soft_rate`` and ``stripe_stop_decode`` in the enterprise build. The top-level testbench counts the failed decodes that the sequencer takes for a stopped member context, and in that run the count is zero in every test but ``stripe_stop_decode``. The other line counts are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm and reaches it in both builds, but `Coverage results`_ has not been measured again with it
+     - A failed decode of a member context that the stripe unit has already stopped. The run under `Coverage results`_ counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``

@@ -1314,5 +1314,4 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_stop_decode");
   endtask
 
-
 endclass
