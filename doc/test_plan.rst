@@ -265,6 +265,8 @@ unless noted.
      - ``RECOVERY_PER_DIE`` = 1 while a job holds the place of its die with its soft read held. Two later jobs of the die, started with ``READ_BUDGET`` = 1, fail their first decodes (seen in ``STAT_HARD_ITER``) and must still wait, one plain and one that names a stripe. Once the first job ends UNCORRECTABLE at the soft decode, the plain job completes UNCORRECTABLE after it with one read and the stripe job is rebuilt
    * - ``stripe_verdicts``
      - Eight rounds of stripes of 32, 31, 32 and 16 members (32 stripe jobs), with up to 2 x ``MEMBER_CTX`` host jobs kept in flight until every stripe job has completed, a shorter channel latency and write responses delayed by 1 to 60 cycles, so that the verdicts of written and member payloads meet at the post-decode check. Every job must complete OK. A monitor in ``dv/top/tb_top.sv`` watches the verdict merge inside ``ks_postdec`` in every test and fails when the verdicts taken at two meetings in a row are of the same kind, because the specification makes them alternate. The test prints the number of meetings
+   * - ``stripe_stop_decode``
+     - Members stopped by stripe rebuild while their decodes run and must fail. Two stripe jobs, whose own reads end in an error beat, each have one member on a held die that reads an erased page. Once the other members have ended their reads with uncorrectable planes, the held read is let go, the ERASED member fails the stripe, and the others are stopped in mid-decode. In the first stripe (width 4, ``READ_BUDGET`` = 4) two members decode hard reads, and in the second (width 3) one member decodes its soft read, sent there by ``READ_BUDGET`` = 2, ``RETRY_COUNT`` = 0 and ``VALLEY_MAX`` = 0. ``HARD_CTRL`` and ``SOFT_CTRL`` raise both iteration limits to 255 so that every stop arrives before the decode ends. The completion port is held while each stripe fails and is ready 30 % of the time otherwise. Each job must complete UNCORRECTABLE at step stripe with its own read only, zero iterations, corrected bits and syndrome weight and the offsets of its read, and ``STAT_CPL`` must count it only at the handshake. Each stopped member must send one UNCORRECTABLE finish on ``mfin`` and make no read or tracker lookup after its decode. ``STAT_READS``, ``STAT_SOFT_READS`` and the tracker lookups must rise by exactly the reads and lookups made before the stops, and ``STAT_HARD_ITER``, ``STAT_HARD_CORR``, ``STAT_SOFT_ITER`` and ``STAT_SOFT_CORR`` by the reference model's decodes of those reads. A monitor in ``dv/top/tb_top.sv`` counts the failed decodes that recovery takes for a stopped member context, and the test requires one for each stopped member
 
 Stripe rebuild in the model
 ---------------------------
@@ -852,8 +854,8 @@ behaviours without a test unless the reason says otherwise.
 
    * - Place
      - What is not reached
-   * - ``ks_recovery_step.sv`` lines 351 to 355, client build only
-     - A failed decode of a member context that the stripe unit has already stopped. In the run under `Coverage results`_ the client build counts these lines as hit, but only in the top-level test ``program_reset``, which starts no stripe job. The hit is therefore taken to be an evaluation of the combinational block on state that no job owns, around a reset, and not the behaviour. This was not traced further
+   * - ``ks_recovery_step.sv`` lines 351 to 355
+     - A failed decode of a member context that the stripe unit has already stopped. The run under `Coverage results`_ counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
