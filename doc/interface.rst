@@ -1374,7 +1374,9 @@ of a frame is always processed before the verdict of its payload.
 The sequencer looks the job's key up in the tracker before it requests the
 first slot. It makes the second lookup of the history step after the first
 decode failure, also when the read budget has run out, so every job whose first
-decode failed counts two lookups in the statistics. A recovery read of a host context reserves
+decode failed counts two lookups in the statistics. A stripe member stopped
+before its first decode result makes no second lookup, because it finishes
+at that result. A recovery read of a host context reserves
 its slots in the recovery class, and every read of a member context in the
 member class. A soft read reserves its two (S = 3) or three (S = 7) slots in
 one request, and the strobe count and spacing in force at that decision are
