@@ -693,6 +693,10 @@ last column names some of them.
      - Encoder
      - A job whose data part is empty is accepted, so nothing is read for it
      - Encoder unit ``boundary``, top-level ``program_boundary``
+   * - ``ks_enc_intake.jobs_full_c``
+     - Encoder
+     - A checked descriptor waits because eight jobs are open until their completions leave the port
+     - Encoder unit ``random``, ``backpressure``, ``slow_ports``, top-level ``program_desc_error``
    * - ``ks_enc_crc.crc_wait_c``
      - Encoder
      - The beat that carries the CRC waits for the CRC of its job

@@ -190,7 +190,7 @@ parasitics:
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
-| Encoder | 164,165 | 31 | +1,116.8 ps | `make syn-enc` | e0413a1 |
+| Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
 | Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 |
 | Enterprise build whole, with the encoder, unit netlists linked into the top | 1,940,274 | 699 | +530.4 ps | `make syn-ent` (its last step is `make syn-ent-link`) | e0413a1 |
 | Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
@@ -242,7 +242,7 @@ read select of its 15 macros, which sat side by side with no cell row
 between them, and its fourth attempt, on the same RTL with the macros 12 um
 apart in a core at 30% utilization, passes. The profile, register and
 encoder rows of the table hold the RTL of this release: no commit after
-548bcf3 changes RTL. The encoder (164,165 cells in `make syn-enc`) is laid
+548bcf3 changes RTL. The encoder (165,737 cells in `make syn-enc`) is laid
 out as its fetch and intake stages, where eight of its ten worst synthesis
 paths end, and both pass on their first attempt. Its CRC stage, where the
 other two end, was not laid out, because on its own its job input reaches
@@ -403,7 +403,7 @@ found by a probe or a review, with its reason.
   with three jobs did not finish in a few minutes. A slot dispatched twice
   shows only with three jobs open.
 - The encoder is laid out only as its fetch and intake stages. It is
-  164,165 cells after synthesis (`make syn-enc`), and its CRC stage, which
+  165,737 cells after synthesis (`make syn-enc`), and its CRC stage, which
   holds its two worst synthesis paths, was not laid out for the reason given
   above. Its datapath (`ks_enc_core`), output and completion stages are not
   laid out. The RAM macro versions of its codeword buffer and input FIFO are

@@ -112,7 +112,7 @@ target, and `make synth` has not been run end to end.
 | `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
 | `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
-| `ks_enc` | `make syn-enc` | e0413a1 | 164,165 | 31 | +1,116.8 | 24,090 |
+| `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 | 283,080 | 104 | +530.4 | 45,886 |
@@ -133,8 +133,14 @@ post-decode and stripe rows were taken on 8a1eb0a or e79d039. The only later
 RTL change that reaches these units is in the RAM branch of `ks_fifo`, which
 the 8a1eb0a units do not use. The register and profile rows were taken on
 557df57, with the encoder's ports, and their RTL has not changed since. The
-encoder row was taken on e0413a1, after the intake's choice of cause 5
-(13239e6); on 557df57 it had 165,280 cells and +1,150.4 ps. The partial
+encoder row was taken on 58e5cf4, whose intake counts each program job
+until its completion leaves the port and whose completion queue has eight
+places. Before that change it had 164,165 cells and +1,116.8 ps (e0413a1),
+and before the intake's choice of cause 5 (13239e6) 165,280 cells and
++1,150.4 ps (557df57). Its worst path on 58e5cf4 runs from the read address
+ready (`arready_i`) into the fetch stage's room count (16 stages); on
+e0413a1 the same path had 11 stages and +1,118.5 ps with the same fetch
+RTL, so the mapping, not the change, made it longer. The partial
 linked run predates d137a4c and has not been run again.
 
 The linked run holds the top with the encoder, three hard decoders, the soft

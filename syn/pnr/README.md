@@ -161,7 +161,7 @@ only the profile, register and encoder rows were counted again. The full-size
 figures in the last column come from `make syn-<unit>` (commits in
 `syn/README.md`), except that of `recovery_core_16`, which is the count of
 the `recovery_core` row, and those of the three encoder stages, which are
-the `make syn-enc` run of the encoder of e0413a1. The `recovery_core`, `enc`
+the `make syn-enc` run of the encoder of 58e5cf4. The `recovery_core`, `enc`
 and `enc_crc` rows are counted only and are not laid out.
 
 | Unit | Top | Parameters | Cells before layout | Counted on | Reason |
@@ -173,9 +173,9 @@ and `enc_crc` rows are counted only and are not laid out.
 | `intake` | `ks_intake` | enterprise | 23,533 | d137a4c | |
 | `regs` | `ks_regs` | enterprise | 31,846 | 548bcf3 | |
 | `enc` | `ks_enc` | enterprise | not counted | | count only |
-| `enc_crc` | `ks_enc_crc` | enterprise | 18,969 | 548bcf3 | 164,165 cells for the whole encoder; count only, +168.5 ps before placement |
-| `enc_fetch` | `ks_enc_fetch` | enterprise | 4,837 with 10 `fakeregfile_128x64` | 8213e31 | 164,165 cells for the whole encoder |
-| `enc_intake` | `ks_enc_intake` | enterprise | 11,166 | 8213e31 | 164,165 cells for the whole encoder |
+| `enc_crc` | `ks_enc_crc` | enterprise | 18,969 | 548bcf3 | 165,737 cells for the whole encoder; count only, +168.5 ps before placement |
+| `enc_fetch` | `ks_enc_fetch` | enterprise | 4,837 with 10 `fakeregfile_128x64` | 8213e31 | 165,737 cells for the whole encoder |
+| `enc_intake` | `ks_enc_intake` | enterprise | 11,166 | 8213e31 | 165,737 cells for the whole encoder |
 | `hard_dec_32` | `ks_hard_dec` | `LANES=32` | 54,502 | bc1e64e | 327,928 cells at 256 lanes |
 | `recovery_16` | `ks_recovery` | `NUM_CTX=20`, `HOST_CTX=16`, `NUM_DIES=8`, `NUM_HARD_DEC=1` | 86,625 | bc1e64e | 105,739 cells at full size |
 | `staging_16` | `ks_staging` | `NUM_SLOTS=16`, `NUM_CTX=20`, `NUM_READERS=2` | 94,211 | bc1e64e | 251,422 cells at full size |
@@ -240,8 +240,11 @@ The encoder's CRC stage holds two of the ten worst paths of `make syn-enc`
 on e0413a1 (164,165 cells and 31 macros, +1,116.8 ps), and three of them on
 557df57, before the intake's choice of cause 5 (13239e6, one select term).
 The other eight end in the fetch and intake stages, and those two stages
-are laid out (`enc_fetch` and `enc_intake`). The encoder's RTL is the same
-on 548bcf3, e0413a1 and 8213e31. On their own, timed like the CRC stage
+are laid out (`enc_fetch` and `enc_intake`). On 58e5cf4, after the
+intake's open job count and the completion queue of eight places, six of
+the ten worst paths end in the fetch stage, two in the CRC stage and two in
+the intake stage (+983.4 to +1,227.1 ps). The encoder's RTL is the same on
+548bcf3, e0413a1 and 8213e31. On their own, timed like the CRC stage
 below on 8213e31, the fetch stage has +1,090.8 ps before placement
 (from `arready_i` into `room_q`) and the intake stage +1,258.5 ps (from the
 acquire answer `acq_rsp_i` into its `kb_q` register).
