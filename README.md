@@ -191,22 +191,25 @@ parasitics:
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
-| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 283,080 | 104 | +530.4 ps | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 |
-| Enterprise build whole, with the encoder, unit netlists linked into the top | 1,940,274 | 699 | +530.4 ps | `make syn-ent` (its last step is `make syn-ent-link`) | e0413a1 |
+| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 285,248 | 104 | +425.2 ps | `make syn-enterprise-bb` | 58e5cf4 |
+| Enterprise build whole, with the encoder, unit netlists linked into the top | 1,942,442 | 699 | +424.8 ps | `make syn-ent-link`, top of 58e5cf4, units of `make syn-ent` on e0413a1 | 58e5cf4 |
 | Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
-not use. The RTL of e0413a1 is this release's, and 936dabc has the same RTL.
-On e0413a1 `make syn-ent` synthesized the hard decoder, soft decoder,
-staging, recovery and the enterprise top again (three at a time,
-`KS_SYN_JOBS=3`) and linked them: the hard decoder, staging, recovery and
+not use. The RTL of 58e5cf4 is this release's. It differs from e0413a1 only
+in the encoder, whose intake now counts each program job until its
+completion leaves the port. On e0413a1 `make syn-ent` synthesized the hard
+decoder, soft decoder, staging, recovery and the enterprise top again
+(three at a time, `KS_SYN_JOBS=3`): the hard decoder, staging, recovery and
 top rows came out as before, and the soft decoder row changed with the fix
-of its circulant list copy. The linked enterprise run times every path
-between the top with the encoder, the three hard decoders, the soft decoder,
-staging and recovery in one OpenSTA run. Its worst path is the profile list
-address in the top (+530.4 ps), and none of its ten worst start and end pairs
-crosses a unit boundary. Details are in `syn/README.md`.
+of its circulant list copy. On 58e5cf4 the top with black boxes was
+synthesized again and linked with those unit netlists, whose RTL 58e5cf4
+does not change. The linked enterprise run times every path between the top
+with the encoder, the three hard decoders, the soft decoder, staging and
+recovery in one OpenSTA run. Its worst path is the profile list address in
+the top (+424.8 ps), and none of its ten worst start and end pairs crosses a
+unit boundary. Details are in `syn/README.md`.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of

@@ -115,15 +115,20 @@ target, and `make synth` has not been run end to end.
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
 | `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb`, `make syn-ent` | 936dabc, e0413a1 | 283,080 | 104 | +530.4 | 45,886 |
-| `ks_ldpc_ent` linked whole | `make syn-ent` (last step `make syn-ent-link`) | e0413a1 | 1,940,274 | 699 | +530.4 | 266,127 |
+| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 58e5cf4 | 285,248 | 104 | +425.2 | 46,201 |
+| `ks_ldpc_ent` linked whole | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
-The rows taken on e0413a1 and 63e2a54 hold the RTL of this release. On
-e0413a1 `make syn-ent`, run three units at a time (`KS_SYN_JOBS=3`),
-synthesized the hard decoder, soft decoder, staging, recovery and the top
-with black boxes again and linked them. The hard decoder, staging, recovery
-and top rows came out as on 63e2a54 and 936dabc. The soft decoder row
+The rows taken on 58e5cf4, e0413a1 and 63e2a54 hold the RTL of their
+units in this release. On e0413a1 `make syn-ent`, run three units at a time
+(`KS_SYN_JOBS=3`), synthesized the hard decoder, soft decoder, staging,
+recovery and the top with black boxes again and linked them. The hard
+decoder, staging, recovery and top rows came out as on 63e2a54 and 936dabc
+(283,080 cells and +530.4 ps for the top, 1,940,274 cells and +530.4 ps
+linked). On 58e5cf4, after the encoder's change below, the top with black
+boxes was synthesized again and linked with the e0413a1 unit netlists. Its
+worst path is the same profile list address, now with 23 stages against 22
+and +425.2 ps against +530.4 ps, although the profile's RTL is unchanged. The soft decoder row
 changed (316,958 cells and +834.7 ps on 63e2a54), because its circulant
 list copy gained one term in its valid bit after 63e2a54 (cdc8e6c). The
 linked row of 63e2a54, without the encoder, had 1,773,042 cells, 668 macros
@@ -145,12 +150,12 @@ linked run predates d137a4c and has not been run again.
 
 The linked run holds the top with the encoder, three hard decoders, the soft
 decoder, staging and recovery, and it times every path between them. On
-e0413a1 its worst path is the profile list address into its
-`fakeram7_2048x39` macro in the top (+530.4 ps, from the open profile
+58e5cf4 its worst path is the profile list address into its
+`fakeram7_2048x39` macro in the top (+424.8 ps, from the open profile
 register, as in the top with black boxes). The next ones lie inside the soft
 decoder, from the unload column register into the APP read enables
 (+816.2 ps), at the post-decode unit's write address port (`awready_i` into
-`aw_addr_q`, +826.4 ps), and inside recovery, from its output queue into the
+`aw_addr_q`, +817.4 ps), and inside recovery, from its output queue into the
 event pipeline (+831.8 ps) and from its context RAM into the pipeline
 registers (+846.8 ps). None of the
 ten worst start and end pairs crosses a unit boundary. The recovery paths
