@@ -228,7 +228,7 @@ insertion delay:
 | Profile, full size, with the encoder's ports, fourth attempt (macros 12 um apart) | ccc9ee2 | 24,888 | 25,586 of 25,586 | 0 | +184.8 / +747.7 ps | +65.2 / +21.1 ps | pass |
 | Intake, full size | 1402f79 | 24,264 | 24,611 of 24,611 | 0 | +679.5 / +1,126.7 ps | +80.5 / +4.9 ps | pass |
 | Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 1402f79 | 6,408 | 7,221 of 7,221 | 0 | +891.1 / +1,282.1 ps | +64.6 / +6.1 ps | pass |
-| Encoder intake stage (`ks_enc_intake`) | 1402f79 | 11,258 | 11,330 of 11,330 | 0 | +943.8 / +1,330.2 ps | +96.7 / +45.0 ps | pass |
+| Encoder intake stage (`ks_enc_intake`) | 58e5cf4 | 11,296 | 11,368 of 11,368 | 0 | +797.6 / +1,246.4 ps | +99.5 / +44.1 ps | pass |
 | Encoder CRC stage (`ks_enc_crc`) | 548bcf3 | 18,969 before layout | not laid out | not run | +168.5 ps WC before placement | not timed | not laid out |
 
 The tracker's first two attempts with this port rule, on its RTL before
@@ -245,9 +245,11 @@ read select of its 15 macros, which sat side by side with no cell row
 between them, and its fourth attempt, on the same RTL with the macros 12 um
 apart in a core at 30% utilization, passes. The profile, register and
 encoder rows of the table hold the RTL of this release: no commit after
-548bcf3 changes RTL. The encoder (165,737 cells in `make syn-enc`) is laid
-out as its fetch and intake stages, where eight of its ten worst synthesis
-paths end, and both pass on their first attempt. Its CRC stage, where the
+548bcf3 changes RTL but the encoder's intake and completion queue
+(58e5cf4). The encoder (165,737 cells in `make syn-enc`) is laid out as its
+fetch and intake stages, where eight of its ten worst synthesis paths end,
+and both pass on their first attempt. The intake stage passed on 1402f79
+too, before its open job count (+943.8 ps WC setup, +45.0 ps BC hold). Its CRC stage, where the
 other two end, was not laid out, because on its own its job input reaches
 its ready outputs through both port budgets with +168.5 ps before placement,
 less than the units above lost on their way to a routed block (see

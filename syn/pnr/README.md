@@ -134,7 +134,8 @@ it. The third and fourth attempts count flip-flops only.
 | `profile`, fourth attempt | 2,565 | 1,024.5 | 952.5 to 1,235.9 | not read |
 | `intake` | 4,365 | 346.2 | 322.8 to 375.8 | not read |
 | `enc_fetch` | 714 | 249.0 | 236.4 to 264.2 | not read |
-| `enc_intake` | 2,296 | 202.0 | 195.1 to 207.8 | not read |
+| `enc_intake`, first attempt | 2,296 | 202.0 | 195.1 to 207.8 | not read |
+| `enc_intake`, on the final RTL | 2,301 | 203.2 | 196.8 to 208.9 | not read |
 | `postdec` | 3,224 | 242.2 | 226.8 to 257.5 | 145.7 |
 | `recovery_core_16` | 1,810 | 280.3 | 264.1 to 296.7 | not read |
 
@@ -289,7 +290,8 @@ cells).
 
 These runs use the port rule above and the RTL of this release for their
 unit, except the first two tracker attempts, which hold the tracker before
-19cbc71. The figures of the finished runs come from `make pnr-report` after
+19cbc71, and the first `enc_intake` attempt, which holds the intake before
+58e5cf4. The figures of the finished runs come from `make pnr-report` after
 parasitic extraction of the routed block. Cells count every logic, buffer
 and tie cell, without fill and tap cells. Slack is in ps.
 
@@ -306,7 +308,8 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
 | `intake` | 1402f79 | 24,264 | 6 | 5,103.3 | 13,266.0 | 24,611 of 24,611 | 0 | +679.5 / 0.0 | +80.5 / 0.0 | +1,126.7 / 0.0 | +4.9 / 0.0 | pass |
 | `enc_fetch` | 1402f79 | 6,408 | 10 | 3,545.3 | 9,323.2 | 7,221 of 7,221 | 0 | +891.1 / 0.0 | +64.6 / 0.0 | +1,282.1 / 0.0 | +6.1 / 0.0 | pass |
-| `enc_intake` | 1402f79 | 11,258 | 0 | 1,726.0 | 4,682.1 | 11,330 of 11,330 | 0 | +943.8 / 0.0 | +96.7 / 0.0 | +1,330.2 / 0.0 | +45.0 / 0.0 | pass |
+| `enc_intake`, first attempt | 1402f79 | 11,258 | 0 | 1,726.0 | 4,682.1 | 11,330 of 11,330 | 0 | +943.8 / 0.0 | +96.7 / 0.0 | +1,330.2 / 0.0 | +45.0 / 0.0 | pass |
+| `enc_intake`, on the final RTL | 58e5cf4 | 11,296 | 0 | 1,734.1 | 4,704.9 | 11,368 of 11,368 | 0 | +797.6 / 0.0 | +99.5 / 0.0 | +1,246.4 / 0.0 | +44.1 / 0.0 | pass |
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
@@ -422,8 +425,9 @@ information RAM (`u_info`, +4.9 ps). It took 27 minutes, 8 of them before
 detailed routing and 15 in it (five iterations, from 5,293 violations to
 none), and its router peaked at 8,989.4 MB.
 
-The encoder's fetch and intake stages (1402f79, the encoder RTL of this
-release) pass on their first attempt. The fetch stage's worst setup path at
+The encoder's fetch and intake stages (1402f79) pass on their first
+attempt. The fetch stage's RTL is the same in this release, and the intake
+stage's changed after this run (see below). The fetch stage's worst setup path at
 WC runs from the read address ready (`arready_i`) into its address register
 (`addr_q`, +891.1 ps), and its worst hold path at BC from the FIFO's write
 address copy (`u_fifo.g_ram.ram_waddr_q`) into one of the FIFO's macros
@@ -435,6 +439,14 @@ order ready input (`order_ready_i`) into its order queue (`u_order`,
 write pointer (+45.0 ps). It took 13 minutes, 4 of them before detailed
 routing and 7 in it (four iterations, from 2,402 violations to none), and
 its router peaked at 4,622.1 MB.
+
+The intake stage was laid out again on 58e5cf4, whose intake counts each
+program job until its completion leaves the port. It passes with +797.6 ps
+of setup at WC, from the descriptor valid input (`pdesc_valid_i`) into the
+pending descriptor queue (`u_pending`), and +44.1 ps of hold at BC within
+the CRC job queue's count (`u_crc.count_o`). It took 18 minutes beside a CI
+run, 5 of them before detailed routing and 11 in it (five iterations, from
+2,688 violations to none), and its router peaked at 4,722.8 MB.
 
 Post-decode has no macros, so the pairing and the flip-flop reference leave
 its run as it would have been before 1e5e292. The `recovery_core_16` run
