@@ -139,13 +139,14 @@ wrappers (49b42f0), a fix of the soft decoder's circulant list copy
 (cdc8e6c), and the tracker's registered line macro inputs (19cbc71 and
 217a5de). Version 1.1 adds the program path: the encoder (`rtl/enc`), the
 profile unit's encodable check and second client, the register file's
-program counters and the top's program ports. A figure taken on an earlier
-commit names that commit. The
-wrapper checks add no logic, and the fix adds one term to the copy's valid
-bit, so no synthesis or layout figure was taken again for them. The tracker's
-own synthesis and layout figures were taken again, and the whole-build rows
-hold the earlier tracker. Targets are the requirements' figures. The first
-four rows are the requirements' four targets.
+program counters and the top's program ports, and 58e5cf4 makes the
+encoder's intake count each program job until its completion leaves the
+port. A figure taken on an earlier commit names that commit. The wrapper
+checks add no logic. The soft decoder, the tracker, the encoder and the
+enterprise build were synthesized again after their changes, and the
+tracker and the encoder's intake stage laid out again. Targets are the
+requirements' figures. The first four rows are the requirements' four
+targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
