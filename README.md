@@ -194,7 +194,7 @@ parasitics:
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
 | Enterprise top with the encoder, decoders, staging and recovery as black boxes | 285,248 | 104 | +425.2 ps | `make syn-enterprise-bb` | 58e5cf4 |
 | Enterprise build whole, with the encoder, unit netlists linked into the top | 1,942,442 | 699 | +424.8 ps | `make syn-ent-link`, top of 58e5cf4, units of `make syn-ent` on e0413a1 | 58e5cf4 |
-| Client build whole, with the encoder | 817,096 | 306 | +492.0 ps | `make syn-client` | 936dabc |
+| Client build whole, with the encoder | 816,215 | 306 | +402.7 ps | `make syn-client` | 58e5cf4 |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do

@@ -114,7 +114,7 @@ target, and `make synth` has not been run end to end.
 | `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | 936dabc | 817,096 | 306 | +492.0 | 136,899 |
+| `ks_ldpc_cli` (client build whole) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
 | `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 58e5cf4 | 285,248 | 104 | +425.2 | 46,201 |
 | `ks_ldpc_ent` linked whole | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
@@ -128,7 +128,9 @@ decoder, staging, recovery and top rows came out as on 63e2a54 and 936dabc
 linked). On 58e5cf4, after the encoder's change below, the top with black
 boxes was synthesized again and linked with the e0413a1 unit netlists. Its
 worst path is the same profile list address, now with 23 stages against 22
-and +425.2 ps against +530.4 ps, although the profile's RTL is unchanged. The soft decoder row
+and +425.2 ps against +530.4 ps, although the profile's RTL is unchanged.
+The client build whole, synthesized again on 58e5cf4, has the same worst
+path (+402.7 ps, +492.0 ps on 936dabc before the encoder's change). The soft decoder row
 changed (316,958 cells and +834.7 ps on 63e2a54), because its circulant
 list copy gained one term in its valid bit after 63e2a54 (cdc8e6c). The
 linked row of 63e2a54, without the encoder, had 1,773,042 cells, 668 macros
