@@ -154,12 +154,12 @@ targets.
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
-| Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
+| Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d and again on 3e1be89 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.84% of branches; client 99.94%, 99.84%; 82 named cover points hit, on c04ed6d | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 14 of 14 decided: 13 proved unbounded, `enc_order3` bounded at 14 cycles, on c04ed6d | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 36 rows: 34 killed (three by the cycle watchdog), m24 and m38 waived, on c04ed6d | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.84% of branches; client 99.94%, 99.84%; 83 named cover points hit, on 3e1be89 | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 14 of 14 decided: 13 proved unbounded, `enc_order3` bounded at 14 cycles, on 3e1be89 | `make formal` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 36 rows: 34 killed (three by the cycle watchdog), m24 and m38 waived, on 3e1be89 | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -447,8 +447,7 @@ found by a probe or a review, with its reason.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
 - A clean-clone run of `.ci/run` with an empty HOME passed every target on
-  c04ed6d (`make lint`, `make elab`, `make test` with 6,714 checks,
+  3e1be89 (`make lint`, `make elab`, `make test` with 6,726 checks,
   `make coverage`, `make formal` with 14 of 14 proofs and `make mutants` with
-  34 rows killed and m24 and m38 waived) in 1,236 s on 8 cores, beside a
-  layout on three of them. Later commits change only documents and the
-  profile's layout settings.
+  34 rows killed and m24 and m38 waived) in 1,092 s on 8 cores, beside a
+  synthesis run. Later commits change only documents.
