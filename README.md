@@ -250,14 +250,20 @@ encoder rows of the table hold the RTL of this release: no commit after
 (58e5cf4). The encoder (165,737 cells in `make syn-enc`) is laid out as its
 fetch and intake stages, where eight of its ten worst synthesis paths end,
 and both pass on their first attempt. The intake stage passed on 1402f79
-too, before its open job count (+943.8 ps WC setup, +45.0 ps BC hold). Its CRC stage, where the
-other two end, was not laid out, because on its own its job input reaches
+too, before its open job count (+943.8 ps WC setup, +45.0 ps BC hold).
+Its CRC stage, where the other two end, was not laid out, because on its own its job input reaches
 its ready outputs through both port budgets with +168.5 ps before placement,
 less than the units above lost on their way to a routed block (see
 `syn/pnr/README.md`). The
 soft decoder has no sub-block that holds its worst paths under 40,000
 cells, and the hard decoder and staging, each with more than 900 ps to spare
 before placement, are not laid out.
+
+In short, post-decode, stripe, the tracker, intake, the registers and the
+profile are laid out whole. Recovery is laid out as its event pipeline at 20
+contexts, because the whole unit is 105,739 cells, and the encoder as its
+fetch and intake stages, because it is 165,737 cells. The soft decoder, the
+hard decoder and staging are not laid out, for the reasons above.
 
 ## Known issues
 
