@@ -960,137 +960,89 @@ module tb_top;
   bit test_known = 0;
 
   // Run each test in its own process
-  `define KS_TOP_TEST(name) \
+  `define KS_RUN_TEST(suite, name) \
   initial begin \
     wait (test_go); \
     if (test_name == `"name`") begin \
       test_known = 1; \
-      top_tests::test_``name(); \
+      suite::test_``name(); \
       test_done = 1; \
     end \
   end
 
-  `KS_TOP_TEST(regs)
-  `KS_TOP_TEST(prof_load)
-  `KS_TOP_TEST(clean)
-  `KS_TOP_TEST(correctable)
-  `KS_TOP_TEST(uncorrectable)
-  `KS_TOP_TEST(mixed_z)
-  `KS_TOP_TEST(z48)
-  `KS_TOP_TEST(desc_error)
-  `KS_TOP_TEST(erased)
-  `KS_TOP_TEST(erased_run)
-  `KS_TOP_TEST(flash_error)
-  `KS_TOP_TEST(wrong_length)
-  `KS_TOP_TEST(stale_beats)
-  `KS_TOP_TEST(write_error)
-  `KS_TOP_TEST(miscorrect)
-  `KS_TOP_TEST(reload)
-  `KS_TOP_TEST(slot_pressure)
-  `KS_TOP_TEST(max_inflight)
-  `KS_TOP_TEST(timeout)
-  `KS_TOP_TEST(reset_mid)
-  `KS_TOP_TEST(random_mix)
-  `KS_TOP_TEST(throughput)
-  `KS_TOP_TEST(release_race)
-  `KS_TOP_TEST(cpl_backpressure)
-  `KS_TOP_TEST(log_saturate)
-  `KS_TOP_TEST(write_map)
+  `KS_RUN_TEST(top_tests, regs)
+  `KS_RUN_TEST(top_tests, prof_load)
+  `KS_RUN_TEST(top_tests, clean)
+  `KS_RUN_TEST(top_tests, correctable)
+  `KS_RUN_TEST(top_tests, uncorrectable)
+  `KS_RUN_TEST(top_tests, mixed_z)
+  `KS_RUN_TEST(top_tests, z48)
+  `KS_RUN_TEST(top_tests, desc_error)
+  `KS_RUN_TEST(top_tests, erased)
+  `KS_RUN_TEST(top_tests, erased_run)
+  `KS_RUN_TEST(top_tests, flash_error)
+  `KS_RUN_TEST(top_tests, wrong_length)
+  `KS_RUN_TEST(top_tests, stale_beats)
+  `KS_RUN_TEST(top_tests, write_error)
+  `KS_RUN_TEST(top_tests, miscorrect)
+  `KS_RUN_TEST(top_tests, reload)
+  `KS_RUN_TEST(top_tests, slot_pressure)
+  `KS_RUN_TEST(top_tests, max_inflight)
+  `KS_RUN_TEST(top_tests, timeout)
+  `KS_RUN_TEST(top_tests, reset_mid)
+  `KS_RUN_TEST(top_tests, random_mix)
+  `KS_RUN_TEST(top_tests, throughput)
+  `KS_RUN_TEST(top_tests, release_race)
+  `KS_RUN_TEST(top_tests, cpl_backpressure)
+  `KS_RUN_TEST(top_tests, log_saturate)
+  `KS_RUN_TEST(top_tests, write_map)
 
-  `undef KS_TOP_TEST
+  `KS_RUN_TEST(rec_tests, rec_regs)
+  `KS_RUN_TEST(rec_tests, recovery_bound)
+  `KS_RUN_TEST(rec_tests, rec_steps)
+  `KS_RUN_TEST(rec_tests, valley_edges)
+  `KS_RUN_TEST(rec_tests, valley_start)
+  `KS_RUN_TEST(rec_tests, valley_wide)
+  `KS_RUN_TEST(rec_tests, fairness)
+  `KS_RUN_TEST(rec_tests, rec_flash_errors)
+  `KS_RUN_TEST(rec_tests, soft_settings)
+  `KS_RUN_TEST(rec_tests, soft_interleave)
+  `KS_RUN_TEST(rec_tests, soft_rate)
+  `KS_RUN_TEST(rec_tests, rec_stats)
+  `KS_RUN_TEST(rec_tests, timeout_window)
 
-  `define KS_REC_TEST(name) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"name`") begin \
-      test_known = 1; \
-      rec_tests::test_``name(); \
-      test_done = 1; \
-    end \
-  end
+  `KS_RUN_TEST(stripe_tests, stripe_one)
+  `KS_RUN_TEST(stripe_tests, stripe_wide)
+  `KS_RUN_TEST(stripe_tests, stripe_two_fail)
+  `KS_RUN_TEST(stripe_tests, stripe_own_die)
+  `KS_RUN_TEST(stripe_tests, stripe_member_rec)
+  `KS_RUN_TEST(stripe_tests, stripe_queue)
+  `KS_RUN_TEST(stripe_tests, stripe_reload)
+  `KS_RUN_TEST(stripe_tests, stripe_reset)
+  `KS_RUN_TEST(stripe_tests, stripe_mix)
+  `KS_RUN_TEST(stripe_tests, stripe_member_crc)
+  `KS_RUN_TEST(stripe_tests, stripe_fairness)
+  `KS_RUN_TEST(stripe_tests, stripe_stop_slot)
+  `KS_RUN_TEST(stripe_tests, stripe_late_place)
+  `KS_RUN_TEST(stripe_tests, stripe_verdicts)
+  `KS_RUN_TEST(stripe_tests, stripe_stop_decode)
 
-  `KS_REC_TEST(rec_regs)
-  `KS_REC_TEST(recovery_bound)
-  `KS_REC_TEST(rec_steps)
-  `KS_REC_TEST(valley_edges)
-  `KS_REC_TEST(valley_start)
-  `KS_REC_TEST(valley_wide)
-  `KS_REC_TEST(fairness)
-  `KS_REC_TEST(rec_flash_errors)
-  `KS_REC_TEST(soft_settings)
-  `KS_REC_TEST(soft_interleave)
-  `KS_REC_TEST(soft_rate)
-  `KS_REC_TEST(rec_stats)
-  `KS_REC_TEST(timeout_window)
+  `KS_RUN_TEST(prog_tests, program_readback)
+  `KS_RUN_TEST(prog_tests, program_interleave)
+  `KS_RUN_TEST(prog_tests, program_read_error)
+  `KS_RUN_TEST(prog_tests, program_desc_error)
+  `KS_RUN_TEST(prog_tests, program_profile_open)
+  `KS_RUN_TEST(prog_tests, program_reset)
+  `KS_RUN_TEST(prog_tests, program_throughput)
+  `KS_RUN_TEST(prog_tests, program_boundary)
 
-  `undef KS_REC_TEST
+  `KS_RUN_TEST(prog_flow_tests, program_enable)
+  `KS_RUN_TEST(prog_flow_tests, program_cpl_held)
+  `KS_RUN_TEST(prog_flow_tests, program_no_acquire)
+  `KS_RUN_TEST(prog_flow_tests, program_boundary_error)
+  `KS_RUN_TEST(prog_flow_tests, program_open_race)
 
-  `define KS_STRIPE_TEST(name) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"name`") begin \
-      test_known = 1; \
-      stripe_tests::test_``name(); \
-      test_done = 1; \
-    end \
-  end
-
-  `KS_STRIPE_TEST(stripe_one)
-  `KS_STRIPE_TEST(stripe_wide)
-  `KS_STRIPE_TEST(stripe_two_fail)
-  `KS_STRIPE_TEST(stripe_own_die)
-  `KS_STRIPE_TEST(stripe_member_rec)
-  `KS_STRIPE_TEST(stripe_queue)
-  `KS_STRIPE_TEST(stripe_reload)
-  `KS_STRIPE_TEST(stripe_reset)
-  `KS_STRIPE_TEST(stripe_mix)
-  `KS_STRIPE_TEST(stripe_member_crc)
-  `KS_STRIPE_TEST(stripe_fairness)
-  `KS_STRIPE_TEST(stripe_stop_slot)
-  `KS_STRIPE_TEST(stripe_late_place)
-  `KS_STRIPE_TEST(stripe_verdicts)
-  `KS_STRIPE_TEST(stripe_stop_decode)
-
-  `undef KS_STRIPE_TEST
-
-  `define KS_PROG_TEST(name) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"name`") begin \
-      test_known = 1; \
-      prog_tests::test_``name(); \
-      test_done = 1; \
-    end \
-  end
-
-  `KS_PROG_TEST(program_readback)
-  `KS_PROG_TEST(program_interleave)
-  `KS_PROG_TEST(program_read_error)
-  `KS_PROG_TEST(program_desc_error)
-  `KS_PROG_TEST(program_profile_open)
-  `KS_PROG_TEST(program_reset)
-  `KS_PROG_TEST(program_throughput)
-  `KS_PROG_TEST(program_boundary)
-
-  `undef KS_PROG_TEST
-
-  `define KS_PROG_FLOW_TEST(name) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"name`") begin \
-      test_known = 1; \
-      prog_flow_tests::test_``name(); \
-      test_done = 1; \
-    end \
-  end
-
-  `KS_PROG_FLOW_TEST(program_enable)
-  `KS_PROG_FLOW_TEST(program_cpl_held)
-  `KS_PROG_FLOW_TEST(program_no_acquire)
-  `KS_PROG_FLOW_TEST(program_boundary_error)
-  `KS_PROG_FLOW_TEST(program_open_race)
-
-  `undef KS_PROG_FLOW_TEST
+  `undef KS_RUN_TEST
 
   initial begin
     int unsigned seed;
