@@ -152,6 +152,10 @@ must hold its payload stable while valid is high and ready is low.
      - out
      - 1, 1, 256, 1
      - Program data, AXI4-Stream
+   * - ``refresh_valid_o``, ``refresh_ready_i``, ``refresh_o``
+     - out
+     - 1, 1, 70
+     - Refresh request stream (``refresh_req_t``), see `Media health monitor`_
    * - ``irq_o``
      - out
      - 1
@@ -482,7 +486,7 @@ that is not a multiple of four is unmapped.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CAP0``
@@ -498,7 +502,7 @@ that is not a multiple of four is unmapped.
      - ``CAP2``
      - RO
      - build
-     - 8:0 ``NUM_DIES``, 20:16 profiles (16), 24 ``PROGRAM``: the program path is present (1)
+     - 8:0 ``NUM_DIES``, 20:16 profiles (16), 24 ``PROGRAM``: the program path is present (1), 25 ``HEALTH``: the media health monitor is present (1)
    * - 0x014
      - ``CONTROL``
      - RW
@@ -644,6 +648,11 @@ that is not a multiple of four is unmapped.
      - RO
      - 0
      - 0 ``BUSY``, a clear is running
+   * - 0x0D0 to 0x0EC
+     - ``HEALTH_*``
+     - 
+     - 
+     - Media health monitor, see `Health registers`_
    * - 0x100 to 0x17C
      - ``RETRY_TABLE``
      - RW
@@ -733,6 +742,15 @@ name no counter, such as 0x318, 0x33C or 0x37C, are unmapped.
    * - 0x370 + 4s
      - ``STAT_PROG_CPL``
      - Program completions with status s (0 to 2), at the completion handshake
+   * - 0x380, 0x384
+     - ``STAT_REFRESH_RD``, ``STAT_REFRESH_RET``
+     - Refresh requests with reason READ_DISTURB, and RETENTION, at the refresh handshake
+   * - 0x388
+     - ``STAT_REFRESH_LOST``
+     - Refresh requests lost with an evicted entry or dropped by a clear of the monitor
+   * - 0x38C
+     - ``STAT_ERASES``
+     - Accepted ``HEALTH_ERASE`` writes, in the cycle before ``pready_o`` is high
    * - 0x3F0
      - ``STAT_CLEAR``
      - Write only, reads 0
@@ -905,7 +923,7 @@ entry and register setting. While reset is asserted, and until the logic behind
 each port has left reset, ``desc_ready_o``, ``fd_tready_o``, ``cpl_valid_o``,
 ``freq_valid_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o``, ``pready_o``,
 ``pdesc_ready_o``, ``pcpl_valid_o``, ``arvalid_o``, ``rready_o``,
-``preq_valid_o`` and ``pd_tvalid_o`` are low. A descriptor, program
+``preq_valid_o``, ``pd_tvalid_o`` and ``refresh_valid_o`` are low. A descriptor, program
 descriptor or APB access presented in the first cycle after reset waits until
 it is accepted.
 
@@ -1144,6 +1162,335 @@ of 200 cycles from the AR handshake to the first R beat, no backpressure on
 any stream, and a new descriptor always waiting, on one profile and on two
 such profiles in alternation. A payload column of degree d takes ceil(d / 4)
 cycles of the encoder's accumulator, and a column with no circulant takes one.
+
+Media health monitor
+--------------------
+
+The media health monitor watches the read path and asks you to refresh a
+block that is losing margin. It counts the senses of every block, because
+each read disturbs the other pages of its block, and it scores the outcome of
+every decode, because a block whose reads need recovery is losing charge. When
+a count or a score reaches its threshold, the monitor sends a refresh request
+on the refresh request stream. It never changes a read, a decode or a
+completion, and the read path never waits on the refresh stream. The monitor
+is present in both builds (``CAP2.HEALTH``) and is disabled after reset.
+
+To use it, set the thresholds and weights, write ``HEALTH_CTRL`` with
+``ENABLE`` set once ``HEALTH_STATUS.SWEEP`` reads 0, take the requests from the
+refresh stream, and write ``HEALTH_ERASE`` for every block that you erase. The
+rules of this section are exact unless they say that an order is free.
+
+Refresh request
+~~~~~~~~~~~~~~~
+
+.. list-table:: ``refresh_req_t``, most significant field first
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``die``
+     - 7
+     - Die of the block
+   * - ``block``
+     - 24
+     - Block number, right-aligned (row bits 23 to W of its rows)
+   * - ``page_type``
+     - 2
+     - Page type of the event that raised the request
+   * - ``reason``
+     - 1
+     - ``refresh_reason_e``: READ_DISTURB 0, RETENTION 1
+   * - ``count``
+     - 20
+     - The block's stored sense count when the request was queued
+   * - ``score``
+     - 16
+     - Score of the decode event that raised a RETENTION request, else 0
+
+``refresh_valid_o`` is driven from a flop. A request that was kept pending
+and is sent later by the walk (see `Requests`_) carries the page type of the
+event that raised it, the stored count when it is queued, and a score of 0,
+because the table does not keep scores.
+
+Blocks, keys and sets
+~~~~~~~~~~~~~~~~~~~~~
+
+The block of a row is row bits 23 to W, right-aligned. The monitor keeps its
+own copy of W. After reset the copy is 10, the reset value of
+``TRACKER_SPLIT.WL_BITS``, and a clear (``HEALTH_CTRL.CLEAR``) loads it from
+``WL_BITS`` as that register stands in the cycle of the clear. A write of
+``TRACKER_SPLIT`` changes the copy only at the next clear, so you should clear
+the monitor after you change ``WL_BITS``.
+
+The key of a block is K = {die, block}, 31 bits, with die in bits 30 to 24.
+The health table has ``HEALTH_SETS`` sets of four ways: 1,024 sets in the
+enterprise build and 256 in the client build. With S = log2(``HEALTH_SETS``),
+the set of a key is the XOR of the S-bit parts of K from bit 0 upward, the last
+part zero-extended:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Set
+   * - Enterprise (S = 10)
+     - K[9:0] XOR K[19:10] XOR K[29:20] XOR K[30]
+   * - Client (S = 8)
+     - K[7:0] XOR K[15:8] XOR K[23:16] XOR K[30:24]
+
+An entry holds a valid bit, the key, a 20-bit sense count that saturates at
+0xFFFFF, a requested bit and, for a request kept pending, its reason and page
+type. Each set also holds a floor, the largest count evicted from the set
+since the last clear or reset. Reset and a clear leave every entry invalid and
+every floor 0.
+
+Events
+~~~~~~
+
+Three kinds of event reach the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Made for
+     - Carries
+   * - Sense
+     - Every flash read request at its handshake on the flash request port: host, recovery and stripe-member reads alike
+     - die, row, page type, strobe count (1, 3 or 7)
+   * - Decode
+     - Every completion with status OK, UNCORRECTABLE or WRITE_ERROR, at its handshake on the completion port, whatever its step. Every stripe member that finishes OK or UNCORRECTABLE after decode results of its own and was not told to stop
+     - die, row, page type, and the status, step, iterations, corrected bits and offsets of the completion or member finish
+   * - Erase
+     - Every accepted write of ``HEALTH_ERASE``
+     - die, block
+
+A completion with status ERASED, FLASH_ERROR or DESC_ERROR makes no event. A
+member that ends FLASH_ERROR, and a member that stripe rebuild told to stop,
+make none either, whatever they decoded before.
+
+Each kind of source has a small FIFO in the monitor. A sense event enters its
+FIFO in the cycle of its flash request handshake, a completion's decode event
+enters the decode FIFO in the cycle of its completion handshake, and an erase
+event enters in the cycle before ``pready_o`` is high for its write. A member
+decode event enters a FIFO of its own when recovery hands the member's finish
+to stripe rebuild, which is not seen at the ports.
+
+The sources offer a transfer only while the monitor's FIFO has room, which
+the monitor tells them from a flop. So ``freq_valid_o`` and ``cpl_valid_o``
+can be held low for a few cycles while the two sources both send events
+every cycle, but never while the table keeps up, and no ready output of the
+block depends on the monitor or on the refresh stream.
+
+The arbiter takes at most one event a cycle, one cycle or more after it
+entered its FIFO. An erase event is taken first. Otherwise the arbiter takes a
+sense event or a decode event, and when both wait it takes the kind that it
+did not take last (after reset, sense first). A decode event of a completion
+goes ahead of a member's. An event waiting alone in the first cycle it can be
+taken is taken in that cycle, so a sense event of a flash request handshake in
+cycle t is taken in cycle t + 1 unless an erase or an alternation holds it.
+
+Events take effect in the order they are taken, each seeing every earlier
+one, whatever their sets. A sense or decode event taken while
+``HEALTH_CTRL.ENABLE`` is clear, in the cycle of a clear pulse or while
+``HEALTH_STATUS.SWEEP`` is set is dropped. An erase event is dropped only in
+the cycle of a clear pulse or while the sweep runs, because the sweep removes
+every entry anyway. It is applied whether the monitor is enabled or not.
+
+Score
+~~~~~
+
+A decode event's score is
+
+   score = min(0xFFFF, W_step[step] + ((corrected x W_corr) >> 6) + ((iterations x W_iter) >> 4) + W_neg x M + U)
+
+with the weights of `Health registers`_, where M is the largest magnitude of
+the event's negative offsets (0 when no offset is negative, 128 for -128) and
+U is W_unc when the status is UNCORRECTABLE, else 0. Every shift truncates,
+and the sum is formed without overflow before it saturates.
+
+Table
+~~~~~
+
+An event looks up its key in its set. A sense or decode event that misses
+allocates a way: the lowest-numbered invalid way, else the valid way with the
+lowest count among those with no request pending (the lowest-numbered among
+equals), else, when all four ways have a request pending, the way with the
+lowest count (the lowest-numbered among equals). An evicted valid entry raises
+the set's floor to its count when that is higher, and when it had a request
+pending, that request is lost and counted in ``STAT_REFRESH_LOST``. The new
+entry takes the key, the requested bit clear and, as its count, the set's
+floor after the eviction.
+
+A sense event then adds its strobe count to the entry's count, saturating. A
+decode event leaves the count as it is. An erase event that finds its key
+invalidates the entry, which drops its count, its requested bit and any
+pending request, and leaves the floor as it is. An erase event that misses
+does nothing.
+
+A block outside the table has had no more senses than its set's floor since
+its erase notification, the last clear or reset, because its count was at
+most the floor when it was evicted and any later sense would have allocated
+it. A stored count is therefore an upper bound of its block's senses, and a
+READ_DISTURB request can come early but never late. A set's floor rises only
+when a fifth block with more senses than the floor is read in the set.
+``HEALTH_STATUS.FLOOR`` shows the largest floor of all sets since the last
+clear or reset, so you can see when a clear is due.
+
+Requests
+~~~~~~~~
+
+After a sense event, an entry whose count is at least ``HEALTH_RD_THRESH``
+and whose requested bit is clear raises a READ_DISTURB request with its count,
+the event's page type and a score of 0. After a decode event, an entry whose
+requested bit is clear raises a RETENTION request when the event's score is
+at least ``HEALTH_RET_THRESH``, with the entry's count, the event's page type
+and the score. Raising sets the requested bit, so an entry raises at most one
+request until it is erased, evicted or cleared.
+
+A raised request is queued in the refresh queue of 16 requests. The request of
+an event taken in cycle c is queued in cycle c + 8 when fewer than 16 requests
+are held at the start of that cycle, counting each from the cycle after it was
+queued to the cycle of its handshake on the refresh port, and it is offered on
+``refresh_valid_o`` from cycle c + 9 at the earliest. Requests leave the queue
+in the order they were queued. When the queue is full the request is kept in
+its entry as pending. While any request is pending, a walk of the sets in the
+cycles in which no event reaches the table queues pending requests while the
+queue has room. The walk queues each pending request exactly once, in an
+order that is free, with the entry's count when it is queued and a score of
+0. An entry stays in its set while its request is pending, unless all four
+ways of the set are pending and a miss must evict one, as described above.
+
+A clear drops every pending request and counts each in
+``STAT_REFRESH_LOST``. Requests already queued are sent. So every raised
+request leaves exactly once on the refresh stream or is counted lost.
+
+A sense or decode event taken while the monitor is enabled and no request is
+pending is therefore predicted exactly at the ports from the handshakes of the
+flash request, completion and refresh ports and the ``HEALTH_ERASE`` writes.
+Only a member's decode event and the order of the walk are not seen there.
+
+Clear and reset
+~~~~~~~~~~~~~~~
+
+A ``HEALTH_CTRL`` write with ``CLEAR`` set pulses the clear in the cycle in which
+``pready_o`` is high for the write, unless a sweep is running, in which case
+the clear is ignored. ``HEALTH_STATUS.SWEEP`` reads 1 from the next cycle for
+exactly ``HEALTH_SETS`` + 8 cycles. Events taken before the pulse take effect
+before the clear, and the requests they raise are queued as usual. Then the
+sweep writes every set invalid with its floor at 0, one set a cycle, and sets
+the largest floor to 0.
+
+The table is also swept after reset. The monitor leaves reset with the block,
+two cycles after ``rst_ni`` rises, and ``HEALTH_STATUS.SWEEP`` reads 1 until
+``HEALTH_SETS`` + 8 cycles after that. ``refresh_valid_o`` is low during reset.
+Events of the first cycles after reset are dropped by the sweep and by
+``ENABLE``, which is clear after reset.
+
+Erase notification and the tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``HEALTH_ERASE`` write is also queued for the threshold tracker, whose
+entries of the erased block hold the offsets of its old data. The tracker's
+erase queue holds eight notifications. A write while it is full waits with
+``pready_o`` low until it has room. The tracker serves the queue by a walk of
+its 1,024 sets in cycles in which it takes no lookup or update, and
+invalidates every entry whose key has the erased die and block, whatever its
+wordline group and page type (see `Threshold tracker (ks_tracker)`_).
+``HEALTH_STATUS.WALK`` reads 1 while an erase is queued or a walk runs. A
+lookup taken after it reads 0 finds no entry of an erased block that an
+update taken before then wrote, so you should wait for ``WALK`` to read 0
+before you read the block's new data, if you want its first read to use the
+descriptor's offsets.
+
+Health registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0D0
+     - ``HEALTH_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``; 1 ``CLEAR``, write 1 to clear the table, reads 0. A write with ``CLEAR`` set also writes ``ENABLE``
+   * - 0x0D4
+     - ``HEALTH_STATUS``
+     - RO
+     - 0x00000001
+     - 0 ``SWEEP``, a clear or the sweep after reset is running; 1 ``WALK``, the tracker has an erase queued or walking; 27:8 ``FLOOR``, the largest set floor
+   * - 0x0D8
+     - ``HEALTH_RD_THRESH``
+     - RW
+     - 0x000186A0
+     - 19:0 read-disturb threshold in senses (100,000)
+   * - 0x0DC
+     - ``HEALTH_RET_THRESH``
+     - RW
+     - 0x00000200
+     - 15:0 retention threshold in score units (512)
+   * - 0x0E0
+     - ``HEALTH_STEP_W0``
+     - RW
+     - 0x30201000
+     - W_step of steps 0 to 3, step k in bits 8k + 7 to 8k
+   * - 0x0E4
+     - ``HEALTH_STEP_W1``
+     - RW
+     - 0xFFC08060
+     - W_step of steps 4 to 7, step k in bits 8(k - 4) + 7 to 8(k - 4)
+   * - 0x0E8
+     - ``HEALTH_TERM_W``
+     - RW
+     - 0xFF040810
+     - 7:0 W_corr, 15:8 W_iter, 23:16 W_neg, 31:24 W_unc
+   * - 0x0EC
+     - ``HEALTH_ERASE``
+     - WO
+     -
+     - 6:0 die, 31:8 block. A write makes an erase event. A die of ``NUM_DIES`` or more is refused with PSLVERR and ``ErrApbValue``. Reads return 0
+
+Writes of the thresholds and weights may come at any time, and each event
+uses the values that stand when it is taken. ``HEALTH_STATUS`` reads the
+status as it stands when the read is decoded. A ``HEALTH_ERASE`` write takes
+exactly two wait states when the tracker's erase queue has room.
+
+Where health events meet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - An erase and a sense or decode event of the same block waiting for the arbiter in one cycle
+     - The erase is taken first, so the block counts again from its set's floor
+   * - An erase while the sweep runs
+     - Dropped by the monitor, and still queued for the tracker
+   * - An erase while the monitor is disabled
+     - Applied as when enabled
+   * - A clear during traffic
+     - Events taken before the pulse take effect and their requests are queued. Events taken from the pulse until the sweep ends are dropped. Pending requests are counted lost, queued ones are sent
+   * - A ``TRACKER_SPLIT`` write in mid-traffic
+     - The monitor keeps its copy of W until the next clear. The tracker uses the new split at once
+   * - A lookup of an erased block's key during the tracker's walk
+     - Hit or miss, by whether the walk has passed its set: the order is free
+   * - A lookup of an erased block's key after ``HEALTH_STATUS.WALK`` reads 0
+     - Miss, unless an update of that key was taken after the walk ended
+   * - An update of an erased block's key while the walk that serves the erase runs
+     - Dropped
+   * - A ``HEALTH_ERASE`` write while the tracker's erase queue is full
+     - ``pready_o`` stays low until the queue has room
+   * - Two requests raised in one cycle
+     - Cannot happen: the table takes one event a cycle
+   * - A raised request and the walk in one cycle
+     - The raised request is queued first; the walk uses only cycles in which no event reaches the table
 
 Where requests meet
 -------------------
@@ -1412,6 +1759,15 @@ For each decode result processed, the sequencer reports on ``stat_o`` whether
 it came from a hard or the soft decoder, with its iterations and corrected
 bits, and it reports each read timeout that fired.
 
+The sequencer hands the health monitor two kinds of event. Its read issuer
+pushes a ``health_sense_t`` on ``sense_valid_o`` in the cycle of every flash
+request handshake, and it offers a request on ``freq_valid_o`` only while
+``sense_ready_i`` is high. Its finish stage pushes a ``health_decode_t`` on
+``mdec_valid_o`` in the cycle of every ``mfin`` handshake of a member that
+finishes OK or UNCORRECTABLE and was not told to stop, and it offers such a
+finish only while ``mdec_ready_i`` is high. Every ``finish_t`` carries the
+job's die, row and page type.
+
 Hard decoder (``ks_hard_dec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1487,6 +1843,12 @@ stalled ``mpay`` holds the payload path. Verdicts of written and member
 payloads alternate when both wait. Every other payload, the rebuilt one from
 stripe rebuild included, is written and checked as above.
 
+The completion queue keeps the die, row and page type of each ``finish_t``
+with its completion. In the cycle of every completion handshake whose status
+is OK, UNCORRECTABLE or WRITE_ERROR it pushes a ``health_decode_t`` on
+``hdec_valid_o``, and it offers a completion on ``cpl_valid_o`` only while
+``hdec_ready_i`` is high.
+
 Register file (``ks_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1516,6 +1878,15 @@ leave on these ports, each driven from flops:
    * - ``trk_clear_o``
      - pulse
      - High for one cycle, the cycle in which ``pready_o`` is high, for each ``TRACKER_CTRL`` write with ``CLEAR`` set
+   * - ``health_cfg_o``
+     - ``health_cfg_t``
+     - ``HEALTH_CTRL.ENABLE``, ``HEALTH_RD_THRESH``, ``HEALTH_RET_THRESH``, ``HEALTH_STEP_W0``, ``HEALTH_STEP_W1``, ``HEALTH_TERM_W``
+   * - ``health_clear_o``
+     - pulse
+     - As ``trk_clear_o``, for each ``HEALTH_CTRL`` write with ``CLEAR`` set
+   * - ``erase_valid_o``, ``erase_ready_i``, ``erase_o``
+     - ``health_erase_t``
+     - One transfer per accepted ``HEALTH_ERASE`` write, held until the tracker and the monitor both take it. ``pready_o`` is high in the cycle after the transfer
 
 A new setting appears on its port in the cycle in which ``pready_o`` is high
 for the write. ``TRACKER_STATUS.BUSY`` reads ``trk_busy_i`` as it stands when
@@ -1780,6 +2151,27 @@ An entry keeps the key it was written with. If you change ``GROUP_SHIFT`` while
 entries are valid, a lookup compares the key it forms under the new split, so
 you should clear the tracker after changing ``TRACKER_SPLIT``.
 
+Erase walk. The tracker takes erase notifications (``health_erase_t``) into a
+queue of eight. ``erase_ready_o`` is a flop, low during reset and in the first
+cycle after it, and low while the queue is full. A notification is matched
+with W and G as ``TRACKER_SPLIT`` holds them when it is taken into the queue:
+a way matches when K[32:26] equals its die and K[23:0] >> (W - G) equals its
+block, so every wordline group and page type of the block matches.
+
+A walk starts when the queue holds a notification and no walk or sweep runs,
+and it serves every notification queued at that moment. It visits the sets in
+order from 0 to 1,023, one set in each cycle in which no lookup or update is
+taken, and writes each set back with every matching way invalid and the ages
+unchanged. While a walk runs, an update whose key matches a notification that
+it serves is dropped. A lookup taken while it runs may hit or miss a key of a
+served block, by whether the walk has passed its set. A lookup taken after the
+walk has written its last set never sees such a key unless an update of it
+was taken after that. ``walk_busy_o`` is high while the queue holds a
+notification or a walk runs. The walk runs whether ``TRACKER_CTRL.ENABLE`` is
+set or not. A clear pulse ends a running walk and empties the queue, because
+the sweep invalidates every entry, and a notification taken while the sweep
+runs is discarded.
+
 Recovery escalation
 ~~~~~~~~~~~~~~~~~~~
 
@@ -2042,3 +2434,68 @@ release port (``enc_rel_*``) lowers it. Both acquire ports are served in the
 same cycle when both are offered, and each raises the count. The encoder's
 column-map port is the last of the unit's map ports and takes its turn in
 their round-robin.
+
+Health monitor (``ks_health``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The health monitor is built from ``ks_health_events`` (the event FIFOs, the
+arbiter, the copy of W and the block of each event), ``ks_health_score`` (the
+score pipeline) and ``ks_health_table`` (the table pipeline, the floors, the
+pending walk, the sweep and the refresh queue). Its parameter
+``HEALTH_SETS`` is 1,024 in the enterprise build and 256 in the client build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``cfg_i``
+     - in
+     - ``health_cfg_t``
+     - Settings of ``HEALTH_CTRL.ENABLE`` and the threshold and weight registers
+   * - ``clear_i``
+     - in
+     - pulse
+     - The clear, one cycle, in the cycle in which ``pready_o`` is high for the write
+   * - ``wl_bits_i``
+     - in
+     - 5 bits
+     - ``TRACKER_SPLIT.WL_BITS``, copied at a clear
+   * - ``status_o``
+     - out
+     - ``health_status_t``
+     - Sweep busy and the largest floor, from flops
+   * - ``sense_valid_i``, ``sense_ready_o``, ``sense_i``
+     - in
+     - ``health_sense_t``
+     - One push per flash request handshake. ``sense_ready_o`` is a flop that falls only after a push, and the source makes a handshake only while it is high
+   * - ``hdec_valid_i``, ``hdec_ready_o``, ``hdec_i``
+     - in
+     - ``health_decode_t``
+     - The same, per completion handshake that makes a decode event
+   * - ``mdec_valid_i``, ``mdec_ready_o``, ``mdec_i``
+     - in
+     - ``health_decode_t``
+     - The same, per member finish that makes a decode event
+   * - ``erase_valid_i``, ``erase_ready_o``, ``erase_i``
+     - in
+     - ``health_erase_t``
+     - Erase notifications from the register file
+   * - ``refresh_valid_o``, ``refresh_ready_i``, ``refresh_o``
+     - out
+     - ``refresh_req_t``
+     - The refresh request stream of the top
+   * - ``lost_o``
+     - out
+     - 13 bits
+     - Requests lost in this cycle, for ``STAT_REFRESH_LOST``
+
+Inside, ``ks_health_events`` hands the table one ``health_op_t`` (of
+``ks_health_pkg``) in cycle c + 3 for an event taken in cycle c, after
+``ks_health_score`` has formed its score, and ``ks_health_table`` queues the
+request of that op in cycle c + 8. The table has no ready: it takes one op
+every cycle whatever the sets, by forwarding each set that an earlier op is
+still updating. Its sets live in ``ks_ram_1r1w`` with one read and one write
+a cycle. The pending walk and the sweep use the cycles in which no op arrives.

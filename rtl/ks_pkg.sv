@@ -80,6 +80,17 @@ package ks_pkg;
   localparam int unsigned AxiBurstMax = 16;
   localparam int unsigned CrcW = 32;
 
+  // Media health monitor
+  localparam int unsigned HealthWays = 4;
+  localparam int unsigned BlockW = RowAddrW;
+  localparam int unsigned SenseCountW = 20;
+  localparam int unsigned HealthScoreW = 16;
+  localparam int unsigned WeightW = 8;
+  localparam int unsigned NumStepWeights = 8;
+  localparam int unsigned RefreshDepth = 16;
+  localparam int unsigned EraseQueueDepth = 8;
+  localparam int unsigned HealthLostW = 13;
+
   // Fields of every AXI burst
   localparam logic [2:0] AxiBeatSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
@@ -120,6 +131,14 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrTrackerCtrl = 12'h0C0;
   localparam logic [ApbAddrW-1:0] AddrTrackerSplit = 12'h0C4;
   localparam logic [ApbAddrW-1:0] AddrTrackerStatus = 12'h0C8;
+  localparam logic [ApbAddrW-1:0] AddrHealthCtrl = 12'h0D0;
+  localparam logic [ApbAddrW-1:0] AddrHealthStatus = 12'h0D4;
+  localparam logic [ApbAddrW-1:0] AddrHealthRdThresh = 12'h0D8;
+  localparam logic [ApbAddrW-1:0] AddrHealthRetThresh = 12'h0DC;
+  localparam logic [ApbAddrW-1:0] AddrHealthStepW0 = 12'h0E0;
+  localparam logic [ApbAddrW-1:0] AddrHealthStepW1 = 12'h0E4;
+  localparam logic [ApbAddrW-1:0] AddrHealthTermW = 12'h0E8;
+  localparam logic [ApbAddrW-1:0] AddrHealthErase = 12'h0EC;
   localparam logic [ApbAddrW-1:0] AddrRetryTable = 12'h100;
   localparam logic [ApbAddrW-1:0] AddrErrlogData = 12'h200;
   localparam logic [ApbAddrW-1:0] AddrErrlogStatus = 12'h204;
@@ -136,6 +155,10 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrStatTrackerMisses = 12'h360;
   localparam logic [ApbAddrW-1:0] AddrStatTimeouts = 12'h364;
   localparam logic [ApbAddrW-1:0] AddrStatProgCplBase = 12'h370;
+  localparam logic [ApbAddrW-1:0] AddrStatRefreshRd = 12'h380;
+  localparam logic [ApbAddrW-1:0] AddrStatRefreshRet = 12'h384;
+  localparam logic [ApbAddrW-1:0] AddrStatRefreshLost = 12'h388;
+  localparam logic [ApbAddrW-1:0] AddrStatErases = 12'h38C;
   localparam logic [ApbAddrW-1:0] AddrStatClear = 12'h3F0;
 
   typedef logic [TagW-1:0] tag_t;
@@ -464,9 +487,13 @@ package ks_pkg;
     logic write_ok;
   } verdict_t;
 
-  // Job end request from recovery to the completion queue
+  // Job end request from recovery to the completion queue. The address
+  // fields feed the health monitor's decode event.
   typedef struct packed {
     ctx_t ctx;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
     status_e status;
     step_e step;
     logic [ReadsW-1:0] reads;
@@ -612,6 +639,70 @@ package ks_pkg;
     logic [SplitW-1:0] group_shift;
   } trk_cfg_t;
 
+  // Media health monitor: reason of a refresh request
+  typedef enum logic {
+    ReasonReadDisturb = 1'b0,
+    ReasonRetention   = 1'b1
+  } refresh_reason_e;
+
+  typedef logic [SenseCountW-1:0] sense_count_t;
+  typedef logic [HealthScoreW-1:0] health_score_t;
+  typedef logic [WeightW-1:0] weight_t;
+
+  // Refresh request to the controller
+  typedef struct packed {
+    die_t die;
+    logic [BlockW-1:0] block;
+    logic [PageTypeW-1:0] page_type;
+    refresh_reason_e reason;
+    sense_count_t count;
+    health_score_t score;
+  } refresh_req_t;
+
+  // Sense event: one per flash read request taken at the port
+  typedef struct packed {
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
+    logic [StrobeW-1:0] strobes;
+  } health_sense_t;
+
+  // Decode event: the final outcome of a host job or a member's own decode
+  typedef struct packed {
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
+    status_e status;
+    step_e step;
+    logic [IterW-1:0] iterations;
+    logic [CorrW-1:0] corrected;
+    offsets_t offsets;
+  } health_decode_t;
+
+  // Erase notification, also queued for the tracker
+  typedef struct packed {
+    die_t die;
+    logic [BlockW-1:0] block;
+  } health_erase_t;
+
+  // Health monitor settings
+  typedef struct packed {
+    logic enable;
+    sense_count_t rd_thresh;
+    health_score_t ret_thresh;
+    weight_t [NumStepWeights-1:0] step_weight;
+    weight_t corr_weight;
+    weight_t iter_weight;
+    weight_t neg_weight;
+    weight_t unc_weight;
+  } health_cfg_t;
+
+  // Health monitor status
+  typedef struct packed {
+    logic sweep_busy;
+    sense_count_t floor_max;
+  } health_status_t;
+
   // Statistics events of one cycle
   typedef struct packed {
     logic cpl;
@@ -629,6 +720,10 @@ package ks_pkg;
     logic read_timeout;
     logic prog_cpl;
     prog_status_e prog_status;
+    logic refresh;
+    refresh_reason_e refresh_reason;
+    logic [HealthLostW-1:0] refresh_lost;
+    logic erase;
   } stat_evt_t;
 
   // Decode statistics from recovery, one decode result a cycle at most

@@ -555,6 +555,9 @@ module ks_recovery_step
     };
     fin_o.fin = '{
         ctx: event_i.ctx,
+        die: mid.job.die,
+        row: mid.job.row,
+        page_type: mid.job.page_type,
         status: finish_status,
         step: finish_step,
         reads: next.reads,
