@@ -27,7 +27,13 @@ module ks_tracker
 
     // Statistics pulses
     output logic hit_o,
-    output logic miss_o
+    output logic miss_o,
+
+    // Erase notifications and the walk that serves them
+    input  logic          erase_valid_i,
+    output logic          erase_ready_o,
+    input  health_erase_t erase_i,
+    output logic          walk_busy_o
 );
 
   localparam int unsigned Sets = TrackerEntries / TrackerWays;
@@ -48,6 +54,8 @@ module ks_tracker
   typedef logic [WayW-1:0] way_index_t;
   typedef logic [WordW-1:0] word_t;
   typedef logic [Banks-1:0] bank_mask_t;
+  typedef logic [RowAddrW-1:0] row_t;
+  typedef logic [EraseQueueDepth-1:0] slot_mask_t;
 
   typedef struct packed {
     logic valid;
@@ -60,6 +68,17 @@ module ks_tracker
     way_index_t [TrackerWays-1:0] age;
     way_t [TrackerWays-1:0] way;
   } line_t;
+
+  // Erase notification in the form the walk compares: the die, and the block
+  // moved into the row field of the key
+  typedef struct packed {
+    logic live;
+    die_t die;
+    row_t pattern;
+    row_t mask;
+  } erase_entry_t;
+
+  typedef erase_entry_t [EraseQueueDepth-1:0] erase_entries_t;
 
   typedef enum logic {
     OpLookup = 1'b0,
@@ -87,6 +106,28 @@ module ks_tracker
     return folded;
   endfunction
 
+  // Recover the low key bits from the set, which is their XOR with the fold
+  // of the tag
+  function automatic key_t rebuild_key(key_tag_t tag, set_t set);
+    return {tag, set ^ fold_key({tag, set_t'(0)})};
+  endfunction
+
+  // Match a key against the served notifications, page type ignored
+  function automatic logic erased(key_t key, slot_mask_t served, erase_entries_t entries);
+    key_t pattern;
+    key_t mask;
+    logic found;
+    found = 1'b0;
+    for (int unsigned n = 0; n < EraseQueueDepth; n++) begin
+      pattern = {entries[n].die, PageTypeW'(0), entries[n].pattern};
+      mask = {{DieW{1'b1}}, PageTypeW'(0), entries[n].mask};
+      if (served[n] && entries[n].live && ((key ^ pattern) & mask) == '0) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
   function automatic bank_mask_t bank_of(set_t set);
     return bank_mask_t'(1) << (set >> WordW);
   endfunction
@@ -110,6 +151,8 @@ module ks_tracker
   logic r_valid_q;
   op_e r_op_q;
   logic r_drop_q;
+  logic r_walk_q;
+  logic r_walking_q;
   set_t r_set_q;
   key_tag_t r_tag_q;
   ctx_t r_ctx_q;
@@ -118,6 +161,8 @@ module ks_tracker
   logic b_valid_q;
   op_e b_op_q;
   logic b_drop_q;
+  logic b_erased_q;
+  logic b_walk_q;
   set_t b_set_q;
   key_tag_t b_tag_q;
   ctx_t b_ctx_q;
@@ -131,8 +176,21 @@ module ks_tracker
   line_t write_line_q;
   logic write_op_q;
   line_t held_line_q;
+  logic forward_q;
+  logic forward_pending_q;
   logic forward_near_q;
-  logic forward_far_q;
+
+  logic erase_ready_q;
+  slot_mask_t queued_q;
+  slot_mask_t served_q;
+  erase_entries_t erase_entry_q;
+
+  logic walk_q;
+  logic walk_tail_q;
+  set_t walk_set_q;
+  logic pending_q;
+  set_t pending_set_q;
+  line_t pending_line_q;
 
   // Accept one transfer a cycle, alternating when both ports offer. The
   // grant is chosen a cycle ahead and held in the ready flops, so no input
@@ -200,6 +258,110 @@ module ks_tracker
     end
   end
 
+  // Erase queue. A notification is held in a slot from the cycle after it is
+  // taken until the walk that serves it ends. One taken in a clear pulse or
+  // while the sweep runs is discarded, because the sweep clears its entries.
+  logic erase_push;
+  slot_mask_t erase_slot;
+  slot_mask_t erase_pop;
+  slot_mask_t queued_next;
+  logic [SplitW-1:0] erase_shift;
+  erase_entry_t erase_entry;
+  logic walk_end;
+
+  assign erase_ready_o = erase_ready_q;
+  assign erase_push = erase_valid_i && erase_ready_q && !clear_i && !sweep_q;
+
+  // Take the lowest free slot
+  assign erase_slot = ~queued_q & (queued_q + 1'b1);
+
+  // Match the block under the split that stands now: block bits sit at row
+  // field bit W - G and up, and a block too wide for the field matches nothing
+  assign erase_shift = cfg_i.wl_bits - cfg_i.group_shift;
+  assign erase_entry.die = erase_i.die;
+  assign erase_entry.pattern = row_t'(erase_i.block << erase_shift);
+  assign erase_entry.mask = row_t'({RowAddrW{1'b1}} << erase_shift);
+  assign erase_entry.live = (erase_entry.pattern >> erase_shift) == erase_i.block;
+
+  assign erase_pop = walk_end ? served_q : '0;
+
+  always_comb begin
+    queued_next = queued_q & ~erase_pop;
+    if (erase_push) begin
+      queued_next = queued_next | erase_slot;
+    end
+    if (clear_i) begin
+      queued_next = '0;
+    end
+  end
+
+  // Walk control. A walk serves the notifications held when it starts and
+  // visits one set in each cycle that takes no transfer, 0 to the last. It
+  // ends when its last set leaves the compare stage, two cycles after the
+  // visit. The served mask is kept past the end, because the drop compare of
+  // an update taken in the last cycle of the walk still reads it.
+  logic walk_start;
+  logic walk_run;
+  logic walk_open;
+  logic walk_visit;
+  logic walk_last;
+
+  assign walk_start = !walk_q && !sweep_q && |queued_q;
+  assign walk_run = walk_start || walk_q;
+  assign walk_open = walk_start || (walk_q && !walk_tail_q);
+  assign walk_visit = walk_open && !take;
+  assign walk_last = walk_visit && walk_set_q == LastSet;
+  assign walk_end = walk_tail_q && b_walk_q && b_set_q == LastSet;
+  assign walk_busy_o = walk_q || |queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_ready_q <= 1'b0;
+      queued_q <= '0;
+      served_q <= '0;
+    end else begin
+      erase_ready_q <= !(&queued_next);
+      queued_q <= queued_next;
+      if (walk_start) begin
+        served_q <= queued_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned n = 0; n < EraseQueueDepth; n++) begin
+      if (erase_push && erase_slot[n]) begin
+        erase_entry_q[n] <= erase_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= 1'b0;
+      walk_tail_q <= 1'b0;
+      walk_set_q <= '0;
+    end else if (clear_i) begin
+      walk_q <= 1'b0;
+      walk_tail_q <= 1'b0;
+      walk_set_q <= '0;
+    end else begin
+      if (walk_start) begin
+        walk_q <= 1'b1;
+      end else if (walk_end) begin
+        walk_q <= 1'b0;
+      end
+      if (walk_visit) begin
+        walk_set_q <= walk_set_q + 1'b1;
+      end
+      if (walk_last) begin
+        walk_tail_q <= 1'b1;
+      end else if (walk_end) begin
+        walk_tail_q <= 1'b0;
+      end
+    end
+  end
+
   // Form both keys and their sets, and pick one by the registered grant. At
   // most one ready flop is high, so the grant names the port of any transfer
   // taken, and the input valids only enable the stage flops.
@@ -213,16 +375,24 @@ module ks_tracker
   assign a_tag = up_ready_q ? update_key[KeyW-1:SetW] : lookup_key[KeyW-1:SetW];
   assign a_set = up_ready_q ? fold_key(update_key) : fold_key(lookup_key);
 
-  // Register the transfer and the line read of its set
+  // Register the transfer or the walk visit, and the line read of its set
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
       r_op_q <= OpLookup;
       r_drop_q <= 1'b0;
+      r_walk_q <= 1'b0;
       read_idle_q <= '1;
     end else begin
-      r_valid_q   <= take;
-      read_idle_q <= take ? ~bank_of(a_set) : '1;
+      r_valid_q <= take;
+      r_walk_q  <= walk_visit;
+      if (take) begin
+        read_idle_q <= ~bank_of(a_set);
+      end else if (walk_open) begin
+        read_idle_q <= ~bank_of(walk_set_q);
+      end else begin
+        read_idle_q <= '1;
+      end
       if (take) begin
         r_op_q   <= up_ready_q ? OpUpdate : OpLookup;
         r_drop_q <= drop;
@@ -236,32 +406,55 @@ module ks_tracker
       r_tag_q <= a_tag;
       r_ctx_q <= lk_i.ctx;
       r_offsets_q <= up_i.offsets;
+      r_walking_q <= walk_run;
       read_word_q <= a_set[WordW-1:0];
+    end else if (walk_open) begin
+      r_set_q <= walk_set_q;
+      read_word_q <= walk_set_q[WordW-1:0];
     end
   end
 
-  // Compare the set with the two line writes that the read misses: the one
-  // landing in this cycle and the one decided in this cycle, which lands in
-  // the next. Register the result, so the compare stays off the write path.
+  // Drop an update taken during a walk whose key has a served block. Its key
+  // is rebuilt from the registered tag and set, off the input paths.
+  logic update_erased;
+
+  assign update_erased = erased(rebuild_key(r_tag_q, r_set_q), served_q, erase_entry_q);
+
+  // Compare the set with the writes that its read misses: the write landing in
+  // this cycle, the write decided in this cycle, and the walk line still
+  // waiting for the write port. Register the result, so the compare stays off
+  // the write path.
   logic op_write;
   logic line_write;
+  logic walk_write;
+  logic pending_keep;
   logic near_match;
   logic far_match;
+  logic pending_match;
 
-  assign near_match = line_write && b_set_q == r_set_q;
-  assign far_match  = write_op_q && write_set_q == r_set_q;
+  assign near_match = (line_write && b_set_q == r_set_q) ||
+      (walk_write && pending_set_q == r_set_q);
+  assign far_match = write_op_q && write_set_q == r_set_q;
+  assign pending_match = (b_walk_q && b_set_q == r_set_q) ||
+      (pending_keep && pending_set_q == r_set_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_op_q <= OpLookup;
       b_drop_q <= 1'b0;
+      b_erased_q <= 1'b0;
+      b_walk_q <= 1'b0;
+      forward_q <= 1'b0;
+      forward_pending_q <= 1'b0;
       forward_near_q <= 1'b0;
-      forward_far_q <= 1'b0;
     end else begin
       b_valid_q <= r_valid_q;
+      b_walk_q <= r_walk_q && !sweep_q;
+      b_erased_q <= r_valid_q && r_op_q == OpUpdate && r_walking_q && update_erased;
+      forward_q <= near_match || far_match || pending_match;
+      forward_pending_q <= pending_match;
       forward_near_q <= near_match;
-      forward_far_q <= far_match;
       if (r_valid_q) begin
         b_op_q   <= r_op_q;
         b_drop_q <= r_drop_q;
@@ -270,30 +463,37 @@ module ks_tracker
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_q) begin
+    if (r_valid_q || r_walk_q) begin
       b_set_q <= r_set_q;
+    end
+    if (r_valid_q) begin
       b_tag_q <= r_tag_q;
       b_ctx_q <= r_ctx_q;
       b_offsets_q <= r_offsets_q;
     end
   end
 
-  // Take the line from its bank, or from the newer of the two writes ahead
+  // Take the line from its bank, or from the newest write ahead. The
+  // forwarded line is picked from flops first, so the late bank data passes
+  // one mux.
   logic [$bits(line_t)-1:0] bank_rdata[Banks];
   line_t ram_line;
+  line_t forward_line;
   line_t b_line;
 
   assign ram_line = line_t'(bank_rdata[b_set_q[SetW-1:WordW]]);
 
   always_comb begin
-    if (forward_near_q) begin
-      b_line = write_line_q;
-    end else if (forward_far_q) begin
-      b_line = held_line_q;
+    if (forward_pending_q) begin
+      forward_line = pending_line_q;
+    end else if (forward_near_q) begin
+      forward_line = write_line_q;
     end else begin
-      b_line = ram_line;
+      forward_line = held_line_q;
     end
   end
+
+  assign b_line = forward_q ? forward_line : ram_line;
 
   // Compare the four tags
   logic [TrackerWays-1:0] hit_way;
@@ -350,10 +550,46 @@ module ks_tracker
     end
   end
 
+  // Invalidate the ways of served blocks in a walk line, ages kept
+  logic [TrackerWays-1:0] walk_match;
+  line_t walk_line;
+
+  always_comb begin
+    walk_line = b_line;
+    for (int unsigned w = 0; w < TrackerWays; w++) begin
+      walk_match[w] = erased(rebuild_key(b_line.way[w].tag, b_set_q), served_q, erase_entry_q);
+      if (walk_match[w]) begin
+        walk_line.way[w].valid = 1'b0;
+      end
+    end
+  end
+
   // Skip the write of a transfer taken in the cycle before a clear pulse. It
   // meets the sweep here, which invalidates its set anyway.
-  assign op_write   = b_valid_q && !b_drop_q && (b_op_q == OpUpdate || hit);
+  assign op_write = b_valid_q && !b_drop_q && !b_erased_q && (b_op_q == OpUpdate || hit);
   assign line_write = op_write && !sweep_q;
+
+  // Hold the walk line for the write port. It is written in the next cycle
+  // whose transfer writes nothing, at the latest by the next visit, and it is
+  // dropped when a transfer on its set writes first, because that transfer
+  // took the walk line as its own.
+  assign walk_write = pending_q && !sweep_q && !line_write;
+  assign pending_keep = pending_q && line_write && pending_set_q != b_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= !sweep_q && (b_walk_q || pending_keep);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_walk_q) begin
+      pending_set_q  <= b_set_q;
+      pending_line_q <= walk_line;
+    end
+  end
 
   // Clear by a sweep over the sets, which also runs after reset
   logic sweep_write;
@@ -376,17 +612,19 @@ module ks_tracker
   assign busy_o = sweep_q;
   assign sweep_write = sweep_q && active_q;
 
-  // Register the line write, from the sweep or from a transfer
+  // Register the line write, from the sweep, a transfer or the walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_idle_q <= '1;
       write_op_q   <= 1'b0;
     end else begin
-      write_op_q <= line_write;
+      write_op_q <= line_write || walk_write;
       if (sweep_write) begin
         write_idle_q <= ~bank_of(sweep_set_q);
       end else if (line_write) begin
         write_idle_q <= ~bank_of(b_set_q);
+      end else if (walk_write) begin
+        write_idle_q <= ~bank_of(pending_set_q);
       end else begin
         write_idle_q <= '1;
       end
@@ -402,6 +640,10 @@ module ks_tracker
       write_set_q  <= b_set_q;
       write_word_q <= b_set_q[WordW-1:0];
       write_line_q <= new_line;
+    end else if (walk_write) begin
+      write_set_q  <= pending_set_q;
+      write_word_q <= pending_set_q[WordW-1:0];
+      write_line_q <= pending_line_q;
     end
     held_line_q <= write_line_q;
   end
@@ -475,6 +717,7 @@ module ks_tracker
   // Handshakes
   `KS_ASSERT(lk_hold_a, lk_valid_i && !lk_ready_o |=> lk_valid_i && $stable(lk_i))
   `KS_ASSERT(up_hold_a, up_valid_i && !up_ready_o |=> up_valid_i && $stable(up_i))
+  `KS_ASSERT(erase_hold_a, erase_valid_i && !erase_ready_o |=> erase_valid_i && $stable(erase_i))
   `KS_ASSERT(ans_hold_a, ans_valid_o && !ans_ready_i |=> ans_valid_o && $stable(ans_o))
   `KS_ASSERT(one_transfer_a, !(take_lookup && take_update))
   `KS_ASSERT(one_ready_a, !(lk_ready_o && up_ready_o))
@@ -482,37 +725,57 @@ module ks_tracker
   `KS_ASSERT(answer_room_a, answer_push |-> answer_ready)
   `KS_ASSERT(pulse_one_a, !(hit_o && miss_o))
   `KS_ASSERT_KNOWN(ans_valid_known_a, ans_valid_o)
-  `KS_ASSERT_KNOWN(ready_known_a, {lk_ready_o, up_ready_o, busy_o, hit_o, miss_o})
+  `KS_ASSERT_KNOWN(ready_known_a, {lk_ready_o, up_ready_o, erase_ready_o, busy_o, walk_busy_o,
+                                   hit_o, miss_o})
   `KS_ASSERT_KNOWN(ans_known_a, ans_valid_o ? ans_o : '0)
 
   // The row split the register file allows
   `KS_ASSERT(split_range_a, cfg_i.group_shift <= cfg_i.wl_bits && 32'(cfg_i.wl_bits) < RowAddrW)
 
-  // A transfer taken in the cycle of a write to its set, for the checks below
-  logic take_behind;
-  assign take_behind = take && line_write && b_set_q == a_set;
+  // An access entering the pipeline in the cycle of a write to its set, for
+  // the checks below
+  set_t enter_set;
+  logic enter_behind;
 
-  // Pipeline hazards: a transfer takes the newer of the two writes to its set
+  assign enter_set = take ? a_set : walk_set_q;
+  assign enter_behind = (take || walk_visit) &&
+      ((line_write && b_set_q == enter_set) || (walk_write && pending_set_q == enter_set));
+
+  // Pipeline hazards: an access takes the newest of the writes to its set
   // that its read missed, and the sweep shares the write port only with the
   // skipped write of the transfer taken just before the clear pulse
-  `KS_ASSERT(forward_used_a, b_valid_q && $past(near_match) |-> b_line == write_line_q)
-  `KS_ASSERT(forward_far_a, b_valid_q && !$past(near_match) && $past(take_behind, 2)
-                            |-> b_line == held_line_q)
+  logic b_access;
+  assign b_access = b_valid_q || b_walk_q;
+
+  `KS_ASSERT(forward_one_a, !(near_match && pending_match))
+  `KS_ASSERT(
+      forward_pending_a,
+      b_access && pending_q && pending_set_q == b_set_q |-> forward_pending_q && b_line == pending_line_q)
+  `KS_ASSERT(forward_used_a, b_access && $past(near_match) && !$past(pending_match)
+                             |-> b_line == write_line_q)
+  `KS_ASSERT(forward_far_a, b_access && !$past(near_match) && !$past(pending_match) && $past
+                            (enter_behind, 2) |-> b_line == held_line_q)
   `KS_ASSERT(sweep_alone_a, sweep_q && op_write |-> $past(clear_i) && !$past(sweep_q))
+  `KS_ASSERT(write_one_a, $onehot0({sweep_write, line_write, walk_write}))
   `KS_ASSERT(hit_one_way_a, b_valid_q && !b_drop_q |-> $onehot0(hit_way))
 
   // Macro inputs: every pin carries in this cycle what the pipeline decided
   // in the last one, and nothing from the current cycle's logic
   `KS_ASSERT(read_bank_a, take |=> read_enable == bank_of($past(a_set)))
   `KS_ASSERT(read_word_a, take |=> read_word_q == $past(a_set[WordW-1:0]))
-  `KS_ASSERT(read_idle_a, !take |=> read_enable == '0)
+  `KS_ASSERT(walk_bank_a, walk_visit |=> read_enable == bank_of($past(walk_set_q)))
+  `KS_ASSERT(walk_word_a, walk_visit |=> read_word_q == $past(walk_set_q[WordW-1:0]))
+  `KS_ASSERT(read_idle_a, !take && !walk_visit |=> read_enable == '0)
   `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set_q)))
   `KS_ASSERT(sweep_word_a, sweep_write |=> write_word_q == $past(sweep_set_q[WordW-1:0]))
   `KS_ASSERT(sweep_line_a, sweep_write |=> write_line_q == cleared_line())
   `KS_ASSERT(write_bank_a, line_write |=> write_enable == bank_of($past(b_set_q)))
   `KS_ASSERT(write_word_a, line_write |=> write_word_q == $past(b_set_q[WordW-1:0]))
   `KS_ASSERT(write_line_a, line_write |=> write_line_q == $past(new_line))
-  `KS_ASSERT(write_idle_a, !sweep_write && !line_write |=> write_enable == '0)
+  `KS_ASSERT(walk_write_bank_a, walk_write |=> write_enable == bank_of($past(pending_set_q)))
+  `KS_ASSERT(walk_write_word_a, walk_write |=> write_word_q == $past(pending_set_q[WordW-1:0]))
+  `KS_ASSERT(walk_write_line_a, walk_write |=> write_line_q == $past(pending_line_q))
+  `KS_ASSERT(write_idle_a, !sweep_write && !line_write && !walk_write |=> write_enable == '0)
 
   // A live line keeps its ages a permutation and its valid tags distinct
   for (genvar a = 0; a < TrackerWays; a++) begin : g_line_check
@@ -531,6 +794,44 @@ module ks_tracker
   `KS_ASSERT(sweep_ends_a, active_q && sweep_q && sweep_set_q == LastSet |=> !sweep_q)
   `KS_ASSERT(sweep_starts_a, !sweep_q && clear_i |=> sweep_q && sweep_set_q == '0)
   `KS_ASSERT(busy_drops_a, take && sweep_q |=> r_drop_q)
-  `KS_ASSERT(idle_in_reset_a, !active_q |-> !lk_ready_o && !up_ready_o)
+  `KS_ASSERT(idle_in_reset_a, !active_q |-> !lk_ready_o && !up_ready_o && !erase_ready_o)
+
+  // Erase queue: ready exactly while a slot is free, never pushed full, and
+  // every notification held until the walk that serves it ends
+  `KS_ASSERT(erase_ready_a, erase_ready_o == (active_q && !(&queued_q)))
+  `KS_ASSERT(erase_room_a, erase_push |-> erase_slot != '0 && (erase_slot & queued_q) == '0)
+  `KS_ASSERT(erase_kept_a, !clear_i |=> ($past(queued_q) & ~$past(erase_pop) & ~queued_q) == '0)
+  `KS_ASSERT(erase_emptied_a, clear_i || sweep_q |=> queued_q == '0)
+  `KS_ASSERT(erase_served_a, walk_start |=> served_q == $past(queued_q))
+  `KS_ASSERT(erase_served_held_a, walk_q |-> (served_q & ~queued_q) == '0)
+  `KS_ASSERT(erase_later_a, erase_push && walk_run |=> (served_q & $past(erase_slot)) == '0)
+  `KS_ASSERT(erase_popped_a, walk_end && !clear_i |=> (queued_q & $past(served_q)) == '0)
+  `KS_ASSERT(walk_busy_a, walk_busy_o == (walk_q || queued_q != '0))
+
+  // Walk: sets in order from 0, one in each cycle that takes no transfer,
+  // ending two cycles after the last set
+  `KS_ASSERT(walk_first_a, walk_start |-> walk_set_q == '0)
+  `KS_ASSERT(walk_free_a, walk_open && !take |-> walk_visit)
+  `KS_ASSERT(walk_steps_a, walk_visit && !clear_i |=> walk_set_q == $past(walk_set_q) + 1'b1)
+  `KS_ASSERT(walk_waits_a, !walk_visit && !clear_i |=> $stable(walk_set_q))
+  `KS_ASSERT(walk_last_a, walk_last && !clear_i |=> walk_tail_q && !walk_open)
+  `KS_ASSERT(walk_ends_a, walk_end |-> $past(walk_last, 2))
+  `KS_ASSERT(walk_done_a, $past(walk_last, 2) && !$past(clear_i) && !$past(clear_i, 2) |-> walk_end)
+  `KS_ASSERT(walk_stops_a, walk_end && !clear_i |=> !walk_q)
+  `KS_ASSERT(walk_not_sweep_a, walk_q |-> !sweep_q)
+  `KS_ASSERT(walk_op_a, b_walk_q |-> !b_valid_q)
+
+  // Updates of served blocks: one taken during the walk writes nothing, and a
+  // set that the walk has passed holds no way of a served block while it runs
+  `KS_ASSERT(walk_drop_a, b_erased_q |-> b_valid_q && b_op_q == OpUpdate && !op_write)
+  `KS_ASSERT(walk_clean_a, b_access && walk_q && $past(walk_q) && $past(walk_q, 2) && ($past
+                           (walk_tail_q, 2) || b_set_q < $past(walk_set_q, 2)
+                           ) |-> (walk_match & ~free_way) == '0)
+
+  `KS_COVER(walk_multi_c, walk_start && $countones(queued_q) > 1)
+  `KS_COVER(walk_full_c, &queued_q)
+  `KS_COVER(walk_update_drop_c, b_erased_q)
+  `KS_COVER(walk_write_waits_c, pending_keep)
+  `KS_COVER(walk_line_taken_c, pending_q && line_write && pending_set_q == b_set_q)
 
 endmodule
