@@ -8,8 +8,11 @@ jobs=${JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=(basic lru same_set pipeline split enable clear backpressure reset init random credit_grant)
+tests=(basic lru same_set pipeline split enable clear backpressure reset init random credit_grant
+  erase_basic erase_during_walk erase_multi erase_full erase_split erase_clear erase_reset
+  erase_random erase_hazard)
 known_list=dv/tracker/known_failing.txt
+all_tests=("${tests[@]}")
 if [[ $# -gt 0 ]]; then
   tests=("$@")
 fi
@@ -35,10 +38,14 @@ if ! verilator "${flags[@]}" --build-jobs "$jobs" --Mdir "$build/obj" -o tb_trac
   exit 1
 fi
 
-# Run every test on its own seed
-seed=1
+# Run every test on the seed of its place in the full list
 for test in "${tests[@]}"; do
-  seed=$((seed + 6))
+  seed=1
+  for i in "${!all_tests[@]}"; do
+    if [[ ${all_tests[$i]} == "$test" ]]; then
+      seed=$((7 + 6 * i))
+    fi
+  done
   log=$build/$test.log
   echo "== $test (seed $seed)"
   timeout 300 "$build/obj/tb_tracker" +verilator+rand+reset+2 +verilator+seed+$seed \
