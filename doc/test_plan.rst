@@ -324,8 +324,8 @@ a closing line with no failed check and no assertion error in its log.
      - ``hard``, ``soft``, ``conflict``, ``errors``, ``release``, ``pressure``, ``reset``, ``random``, ``rate``, ``bank_rate``, ``long_plane``, ``release_wait``, and a small pool
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads. ``bank_rate`` sends five soft reads in lockstep, one beat of each in turn, so that every strobe beat reads the banks of the write-backs ahead of it, with planes of one, two and three beats of seven strobes and one-beat planes of three strobes. Every write-back is held at most once and stops the beat at the head for at most the one cycle in which it lands, so the specification allows at most one such wait per beat. A read's next beat comes five beats later, after its own write-back has landed, so no beat waits on a pending row. Each shape therefore fails below 0.5 beats per offered cycle, and also on a cycle in which the channel offers no beat and on any read that is not compared in full. ``long_plane`` runs on both pool sizes and sends planes of 256, 257, 258, 400 and 700 beats, past the end of the 8-bit beat counter, in hard reads and in any strobe of soft reads whose planes are 1 to 152 beats long. Each such read must end with a wrong-length status only after its last beat and log its plane length error, while a clean read beside it is read back in full. ``release_wait`` runs on both pool sizes and fills the pool with held reads, so that slot requests wait. It then releases the contexts of two class heads, of a request between two others of its class, and of a head in the cycle in which one or two slots are freed. A withdrawn request must get no grant and no event, also in 2,000 idle cycles at the end with every slot free, the requests behind it must be granted in class order, and a later request of the same context must be granted and read back in full. A release in the cycle of a context's own request acts on the read before it, so that request must stand. It must be granted the one slot that the release frees, or wait on a full pool until a slot is freed
    * - ``dv/tracker``
-     - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``
-     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. No answer may come sooner after its lookup than the specification's answer latency, and ``pipeline`` takes 200 lookups at one a cycle without backpressure and fails unless every answer comes with exactly that latency. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
+     - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``, ``erase_basic``, ``erase_during_walk``, ``erase_multi``, ``erase_full``, ``erase_split``, ``erase_clear``, ``erase_reset``, ``erase_random``, ``erase_hazard``
+     - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. No answer may come sooner after its lookup than the specification's answer latency, and ``pipeline`` takes 200 lookups at one a cycle without backpressure and fails unless every answer comes with exactly that latency. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. The erase port is quiet in these twelve tests. The reference also follows the erase queue and walk. Because the specification bounds neither the start of a walk nor the write of a visited set, it keeps for each notification the earliest walk that can serve it and the latest. The earliest starts in the cycle after the notification is taken, or when a walk that had surely started by then can have ended, and visits one set in each cycle without a transfer, up to two sets ahead. The latest starts 4 cycles after every walk before it has surely ended and writes each set 8 cycles after its visit. The reference keeps every content that a set can have between the two, drops those that disagree with an answer and fails an answer that none of them gives. ``walk_busy_o`` must be high from the cycle after a notification is taken until its earliest walk can have ended, and low once the latest has ended. ``erase_ready_o`` must be low while eight notifications wait for a walk and high while fewer than eight are held, so the queue may hold eight or nine counting those being walked (the RTL holds eight). ``erase_basic`` times a walk with idle ports and fails outside 1,024 to 1,035 cycles of ``walk_busy_o`` (1,026 measured), and checks a walk with ``TRACKER_CTRL.ENABLE`` clear. ``erase_during_walk`` looks the erased block up while the walk runs, and its updates of that block come in the first half of the walk, so each must be dropped. ``erase_multi`` queues four notifications behind a running walk and checks that their keys in the last sets survive it and that two walks serve all five. ``erase_full`` offers a transfer on both ports in every cycle, so the walk gets no cycle, and requires eight or nine notifications taken and ``erase_ready_o`` low for 200 cycles. ``erase_split`` changes ``TRACKER_SPLIT`` during the walk, and takes one notification under a ``GROUP_SHIFT`` other than that of the stored keys. ``erase_clear`` pulses a clear during a walk, with notifications queued, while the sweep takes notifications, and in the cycle in which one is taken, which may then be kept or discarded. ``erase_reset`` resets in the middle of a walk and offers an erase from inside the reset into the first cycle after it. ``erase_hazard`` aims every transfer at a set within two of the one that the walk is visiting. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
@@ -649,6 +649,26 @@ last column names some of them.
      - Recovery sequencer
      - A timer expires while the previous expiry still waits
      - Top-level ``timeout_window``
+   * - ``ks_tracker.walk_full_c``
+     - Threshold tracker
+     - The erase queue is full
+     - Tracker unit ``erase_full``, ``erase_random``
+   * - ``ks_tracker.walk_multi_c``
+     - Threshold tracker
+     - A walk starts with more than one notification queued
+     - Tracker unit ``erase_multi``, ``erase_full``
+   * - ``ks_tracker.walk_update_drop_c``
+     - Threshold tracker
+     - An update of a block that the running walk serves is dropped
+     - Tracker unit ``erase_hazard``, ``erase_during_walk``
+   * - ``ks_tracker.walk_write_waits_c``
+     - Threshold tracker
+     - The write of a set that the walk has visited waits behind a transfer
+     - Tracker unit ``erase_hazard``, ``erase_during_walk``
+   * - ``ks_tracker.walk_line_taken_c``
+     - Threshold tracker
+     - A transfer is taken on a set that the walk has visited and not yet written
+     - Tracker unit ``erase_hazard``
    * - ``ks_stripe.second_fail_c``
      - Stripe rebuild
      - A member fails, the second failure of the stripe
