@@ -2152,8 +2152,10 @@ entries are valid, a lookup compares the key it forms under the new split, so
 you should clear the tracker after changing ``TRACKER_SPLIT``.
 
 Erase walk. The tracker takes erase notifications (``health_erase_t``) into a
-queue of eight. ``erase_ready_o`` is a flop, low during reset and in the first
-cycle after it, and low while the queue is full. A notification is matched
+queue of eight places. A notification keeps its place until the walk that
+serves it ends, so the eight count the notifications being walked.
+``erase_ready_o`` is a flop, low during reset and in the first cycle after it,
+and low while all eight places are taken. A notification is matched
 with W and G as ``TRACKER_SPLIT`` holds them when it is taken into the queue:
 a way matches when K[32:26] equals its die and K[23:0] >> (W - G) equals its
 block, so every wordline group and page type of the block matches.
@@ -2162,15 +2164,19 @@ A walk starts when the queue holds a notification and no walk or sweep runs,
 and it serves every notification queued at that moment. It visits the sets in
 order from 0 to 1,023, one set in each cycle in which no lookup or update is
 taken, and writes each set back with every matching way invalid and the ages
-unchanged. While a walk runs, an update whose key matches a notification that
+unchanged. The walk can visit set 0 in the cycle it starts, and it ends two
+cycles after its visit of set 1,023. With the ports idle, ``walk_busy_o`` is
+high for 1,026 cycles for a single notification. While a walk runs, an update whose key matches a notification that
 it serves is dropped. A lookup taken while it runs may hit or miss a key of a
 served block, by whether the walk has passed its set. A lookup taken after the
 walk has written its last set never sees such a key unless an update of it
 was taken after that. ``walk_busy_o`` is high while the queue holds a
 notification or a walk runs. The walk runs whether ``TRACKER_CTRL.ENABLE`` is
 set or not. A clear pulse ends a running walk and empties the queue, because
-the sweep invalidates every entry, and a notification taken while the sweep
-runs is discarded.
+the sweep invalidates every entry, and a notification taken in the cycle of
+the pulse or while the sweep runs is discarded. ``walk_busy_o`` is a flop. It
+rises in the cycle after a notification is taken and falls in the cycle after
+the walk ends or a clear pulse.
 
 Recovery escalation
 ~~~~~~~~~~~~~~~~~~~
