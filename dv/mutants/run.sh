@@ -149,8 +149,9 @@ build_model() {
         dv/lib/ks_tb_stream_source.sv dv/stripe/tb_member_path.sv --top-module tb_member_path
       ;;
     profile)
-      verilator "${vflags[@]}" -Irtl/lib -Idv/profile -GMAX_Z=256 rtl/ks_pkg.sv rtl/lib/ks_ram_sp.sv \
-        rtl/lib/ks_rr_arb.sv rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv \
+      verilator "${vflags[@]}" -Irtl/lib -Idv/profile -GMAX_Z=256 rtl/ks_pkg.sv \
+        rtl/enc/ks_enc_pkg.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv \
+        rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv \
         rtl/profile/ks_profile_llr.sv rtl/profile/ks_profile_parity.sv \
         rtl/profile/ks_profile_use.sv rtl/profile/ks_profile.sv dv/lib/ks_unit_tb_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/profile/tb_profile.sv --top-module tb_profile
@@ -178,8 +179,9 @@ build_model() {
       python3 dv/regs/check_header.py sw/ks_ldpc_regs.h rtl/ks_pkg.sv ent \
         "$obj/regs_expected.svh" || return 1
       verilator "${vflags[@]}" -Irtl/lib -I"$obj" "${params[@]}" rtl/ks_pkg.sv \
-        rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv rtl/regs/ks_regs_stat.sv rtl/regs/ks_regs_log.sv \
-        rtl/regs/ks_regs.sv rtl/profile/ks_profile.sv rtl/profile/ks_profile_fetch.sv \
+        rtl/enc/ks_enc_pkg.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv \
+        rtl/regs/ks_regs_stat.sv rtl/regs/ks_regs_log.sv rtl/regs/ks_regs.sv \
+        rtl/profile/ks_profile.sv rtl/profile/ks_profile_fetch.sv \
         rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv \
         rtl/profile/ks_profile_parity.sv rtl/profile/ks_profile_use.sv dv/lib/ks_unit_tb_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv --top-module tb_regs_header

@@ -7,6 +7,7 @@ mkdir -p "$out"
 
 rtl=(
   rtl/ks_pkg.sv
+  rtl/enc/ks_enc_pkg.sv
   rtl/lib/ks_ram_sp.sv
   rtl/lib/ks_rr_arb.sv
   rtl/regs/ks_regs_stat.sv

@@ -47,7 +47,7 @@ module ks_enc_intake
 );
 
   // Descriptors between acceptance and decision
-  localparam int unsigned InFlight = 4;
+  localparam int unsigned InFlight = EncInFlight;
   localparam int unsigned InFlightW = $clog2(InFlight + 1);
   localparam int unsigned JobQueue = 4;
   localparam int unsigned JobQueueW = $clog2(JobQueue + 1);

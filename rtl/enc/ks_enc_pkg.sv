@@ -7,6 +7,11 @@ package ks_enc_pkg;
   localparam int unsigned EncJobs = 8;
   localparam int unsigned JobSeqW = $clog2(EncJobs) + 1;
 
+  // Descriptors between acceptance and decision. Each may hold a profile use
+  // beside those of the open jobs.
+  localparam int unsigned EncInFlight = 4;
+  localparam int unsigned EncUses = EncInFlight + EncJobs;
+
   localparam int unsigned ByteOffW = $clog2(BeatBytes);
   localparam int unsigned BeatAddrW = AddrW - ByteOffW;
   localparam int unsigned SlotIdxW = $clog2(EncSlots);

@@ -43,8 +43,8 @@ module ks_profile_use
     output logic [NumProfiles-1:0] in_use_o
 );
 
-  // The encoder holds at most a few dozen uses, so the count leaves it room
-  // for 64 beside every context
+  // Leave room for 64 program uses beside every context, well above the
+  // encoder's EncUses
   localparam int unsigned EncUseMax = 64;
   localparam int unsigned UseMax = MaxCtx + EncUseMax;
   localparam int unsigned UseW = $clog2(UseMax + 1);
@@ -174,8 +174,13 @@ module ks_profile_use
     `KS_ASSERT(use_only_valid_a, in_use[p] |-> valid_i[p])
     `KS_ASSERT(use_down_held_a, 32'(use_down[p]) <= 32'(use_q[p]))
   end
+
   `KS_ASSERT_KNOWN(acq_ready_known_a, acq_ready_o)
   `KS_ASSERT_KNOWN(enc_acq_ready_known_a, enc_acq_ready_o)
   `KS_ASSERT_KNOWN(enc_rsp_valid_known_a, enc_acq_rsp_valid_o)
+
+  // Check the room for program uses. The reference vanishes with the checks,
+  // so synthesis of the unit alone needs no encoder package.
+  `KS_ASSERT_INIT(g_enc_uses_check, ks_enc_pkg::EncUses <= EncUseMax)
 
 endmodule
