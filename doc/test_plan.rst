@@ -1058,6 +1058,18 @@ was committed before any run. A row leaves it only if it does not build or its
 line is gone, and later draws only add rows. A row's test may be re-pointed
 after a check run.
 
+A draw takes only lines that both the simulations of the mutant run and
+synthesis compile. Lines inside ``ifndef KS_ASSERT_OFF``, ``ifdef FORMAL``
+and ``ifndef SYNTHESIS`` blocks are left out, and so are the lines of the
+assertion and cover macros. Row m38 was drawn before checker blocks were left
+out and stays in the table. To see which lines of a file a draw can take, and
+which lines its blocks keep out, run the draw script with ``--candidates``. It
+writes nothing:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --candidates rtl/enc/ks_enc_out.sv
+
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 

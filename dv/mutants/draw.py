@@ -36,6 +36,14 @@ CONTROL = re.compile(
 DATAPATH = re.compile(r"crc|final_state|multiply|[rw]data|payload|syndrome|synd_|llr",
                       re.IGNORECASE)
 
+# A line is drawn only when both the simulations that run the mutants and
+# synthesis compile it, so checker and proof code inside `ifndef KS_ASSERT_OFF,
+# `ifdef FORMAL or `ifndef SYNTHESIS blocks is left out. Blocks on any other
+# macro count as compiled in both.
+CONFIGS = {"simulation": frozenset(), "synthesis": frozenset({"SYNTHESIS", "KS_ASSERT_OFF"})}
+KNOWN_MACROS = {"SYNTHESIS", "KS_ASSERT_OFF", "FORMAL"}
+DIRECTIVE_RE = re.compile(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
+
 OPERATOR_RE = re.compile(r"===|!==|==|!=|<=|>=|<<<|>>>|<<|>>|&&|\|\||->|<|>")
 ASSIGN_RE = re.compile(r"^(\s*(?:assign\s+)?[\w.$\[\]:'()+\-* ]*?[\w\])]\s*)(<=|=)(\s)")
 OPERAND = r"[!~]?[\w.$]+(?:'\([^()]*\))?(?:\[[^\[\]]*\])*"
@@ -63,80 +71,156 @@ def paren_delta(text):
     return text.count("(") - text.count(")")
 
 
+class Branch:
+    """One conditional block, with the branch that each configuration compiles"""
+
+    def __init__(self):
+        self.active = dict.fromkeys(CONFIGS, True)
+        self.taken = dict.fromkeys(CONFIGS, False)
+        self.neutral = False
+
+    def enter(self, name, negate):
+        self.neutral |= name not in KNOWN_MACROS
+        for config, defined in CONFIGS.items():
+            hit = not self.taken[config] and (name in defined) != negate
+            self.active[config] = hit or self.neutral
+            self.taken[config] |= hit
+
+    def otherwise(self):
+        for config in CONFIGS:
+            self.active[config] = not self.taken[config] or self.neutral
+            self.taken[config] = True
+
+
+def follow_directive(code, stack):
+    """Track one conditional directive, and tell whether the line is one"""
+    match = DIRECTIVE_RE.match(code)
+    if not match:
+        return False
+    kind, name = match.groups()
+    if kind == "endif":
+        if stack:
+            stack.pop()
+    elif kind in ("ifdef", "ifndef"):
+        stack.append(Branch())
+        stack[-1].enter(name, kind == "ifndef")
+    elif stack and kind == "elsif":
+        stack[-1].enter(name, False)
+    elif stack:
+        stack[-1].otherwise()
+    return True
+
+
+def file_candidates(path, kept_out=None):
+    """Yield line number, text and macro flag of every line with logic in a file.
+    Lines that only a conditional block keeps out are added to kept_out."""
+    in_header = in_block_comment = False
+    skip_depth = 0
+    skip_until_semicolon = False
+    in_typedef = 0
+    macro = False
+    stack = []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.rstrip()
+        stripped = line.strip()
+
+        # Skip comments and blank lines
+        if in_block_comment:
+            in_block_comment = "*/" not in stripped
+            continue
+        if stripped.startswith("/*"):
+            in_block_comment = "*/" not in stripped
+            continue
+        code, _ = split_comment(line)
+        code_stripped = code.strip()
+        if not code_stripped:
+            continue
+
+        # Follow the conditional blocks, and read on through those left out so
+        # that the state below stays in step
+        if follow_directive(code_stripped, stack):
+            continue
+        compiled = all(all(branch.active[config] for branch in stack) for config in CONFIGS)
+
+        # Skip port lists, assertions, typedefs and parameters
+        if re.search(r":\s*g_macro\b", code_stripped):
+            macro = True
+        if re.match(r"module\b", code_stripped):
+            in_header = True
+        if in_header:
+            in_header = code_stripped != ");"
+            continue
+        if skip_depth > 0:
+            skip_depth += paren_delta(code)
+            continue
+        if code_stripped.startswith("`") or re.match(
+                r"(assert|assume|cover|property|sequence)\b|\w+\s*:\s*(assert|cover)\b",
+                code_stripped):
+            skip_depth = max(paren_delta(code), 0)
+            continue
+        if in_typedef:
+            in_typedef += code.count("{") - code.count("}")
+            continue
+        if code_stripped.startswith("typedef"):
+            in_typedef = code.count("{") - code.count("}")
+            continue
+        if skip_until_semicolon:
+            skip_until_semicolon = not code_stripped.endswith(";")
+            continue
+        if re.match(r"(localparam|parameter|import|function|task)\b", code_stripped):
+            skip_until_semicolon = not code_stripped.endswith(";")
+            continue
+
+        # Skip loop headers, reset branches, declarations and plain connections
+        if re.match(r"for\s*\(", code_stripped) or "rst_ni" in code_stripped:
+            continue
+        if DECL_RE.match(code_stripped):
+            continue
+        connection = re.match(r"\.(\w+)\s*\((.*)\)\s*,?$", code_stripped)
+        if code_stripped.startswith("."):
+            if not connection or not connection.group(1).islower():
+                continue
+            if not re.search(r"[=<>?&|+\-!~^]", connection.group(2)):
+                continue
+        if not LOGIC_CHARS.search(code_stripped):
+            continue
+        if compiled:
+            yield number, line, macro
+        elif kept_out is not None:
+            kept_out.append((number, line))
+
+
 def candidates(root, units):
     """Yield unit, path, line number, text and macro flag of every line with logic"""
     for unit in units:
         for path in sorted((root / "rtl" / unit).glob("*.sv")):
             rel = path.relative_to(root).as_posix()
-            in_header = in_block_comment = False
-            skip_depth = 0
-            skip_until_semicolon = False
-            in_typedef = 0
-            sim_only = macro = False
-            for number, raw in enumerate(path.read_text().splitlines(), 1):
-                line = raw.rstrip()
-                stripped = line.strip()
-
-                # Skip comments and blank lines
-                if in_block_comment:
-                    in_block_comment = "*/" not in stripped
-                    continue
-                if stripped.startswith("/*"):
-                    in_block_comment = "*/" not in stripped
-                    continue
-                code, _ = split_comment(line)
-                code_stripped = code.strip()
-                if not code_stripped:
-                    continue
-
-                # Skip simulation checkers, port lists, assertions, typedefs and parameters
-                if re.match(r"`ifndef\s+SYNTHESIS", code_stripped):
-                    sim_only = True
-                if sim_only:
-                    sim_only = not code_stripped.startswith("`endif")
-                    continue
-                if re.search(r":\s*g_macro\b", code_stripped):
-                    macro = True
-                if re.match(r"module\b", code_stripped):
-                    in_header = True
-                if in_header:
-                    in_header = code_stripped != ");"
-                    continue
-                if skip_depth > 0:
-                    skip_depth += paren_delta(code)
-                    continue
-                if code_stripped.startswith("`") or re.match(
-                        r"(assert|assume|cover|property|sequence)\b|\w+\s*:\s*(assert|cover)\b",
-                        code_stripped):
-                    skip_depth = max(paren_delta(code), 0)
-                    continue
-                if in_typedef:
-                    in_typedef += code.count("{") - code.count("}")
-                    continue
-                if code_stripped.startswith("typedef"):
-                    in_typedef = code.count("{") - code.count("}")
-                    continue
-                if skip_until_semicolon:
-                    skip_until_semicolon = not code_stripped.endswith(";")
-                    continue
-                if re.match(r"(localparam|parameter|import|function|task)\b", code_stripped):
-                    skip_until_semicolon = not code_stripped.endswith(";")
-                    continue
-
-                # Skip loop headers, reset branches, declarations and plain connections
-                if re.match(r"for\s*\(", code_stripped) or "rst_ni" in code_stripped:
-                    continue
-                if DECL_RE.match(code_stripped):
-                    continue
-                connection = re.match(r"\.(\w+)\s*\((.*)\)\s*,?$", code_stripped)
-                if code_stripped.startswith("."):
-                    if not connection or not connection.group(1).islower():
-                        continue
-                    if not re.search(r"[=<>?&|+\-!~^]", connection.group(2)):
-                        continue
-                if not LOGIC_CHARS.search(code_stripped):
-                    continue
+            for number, line, macro in file_candidates(path):
                 yield unit, rel, number, line, macro
+
+
+def line_class(old):
+    return "control" if CONTROL.search(old) and not DATAPATH.search(old) else "datapath"
+
+
+def list_candidates(files):
+    """Print the candidate lines of some files and the lines their blocks keep out"""
+    for name in files:
+        path = (ROOT / name).resolve()
+        if not path.is_file():
+            sys.exit(f"no file {name}")
+        rel = path.relative_to(ROOT).as_posix()
+        unit = Path(rel).parts[1]
+        kept_out = []
+        found = list(file_candidates(path, kept_out))
+        print(f"{rel}: {len(found)} candidate lines, {len(kept_out)} kept out by checker, proof "
+              "or simulation blocks")
+        for number, line, macro in found:
+            old = line.strip()
+            print(f"  candidate {number:4d} {line_class(old):8} "
+                  f"{pick_test(unit, rel, old, macro):18} {old}")
+        for number, line in kept_out:
+            print(f"  kept out  {number:4d} {line.strip()}")
 
 
 def assignment_span(code):
@@ -506,7 +590,12 @@ def main():
                         help="with --repoint, change the lines of rows found exactly once")
     parser.add_argument("--in", dest="moves", action="append", default=[], metavar="ID=FILE",
                         help="with --repoint, look for a row's old text in another file")
+    parser.add_argument("--candidates", nargs="+", default=[], metavar="FILE",
+                        help="list the lines of RTL files that a draw may take, and draw nothing")
     args = parser.parse_args()
+    if args.candidates:
+        list_candidates(args.candidates)
+        return
     if args.repoint:
         moves = dict(item.split("=", 1) for item in args.moves if "=" in item)
         if len(moves) != len(args.moves):
@@ -574,7 +663,7 @@ def main():
             old = text.strip()
             if (path, old) in taken:
                 continue
-            kind = "control" if CONTROL.search(old) and not DATAPATH.search(old) else "datapath"
+            kind = line_class(old)
             slot = (unit if args.units else None, kind)
             if quota[slot] <= 0:
                 continue
