@@ -421,12 +421,10 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from ``CORES=4 make test`` and ``make coverage`` in a
-working copy of 3bab059, which holds the encoder. The run ended with 6,714
-passed and 0 failed, and no test failed outside ``dv/top/known_failing.txt``. The ``valley_start`` test,
-the finish queue testbench and both encoder testbenches are part of that run.
-Each top-level test is limited to 900 s of CPU time, so a loaded machine does
-not cut a run short.
+The figures below come from the clean-clone run of ``.ci/run`` on 3e1be89,
+the run whose figures the README gives. Its ``make test`` counted 6,726 checks
+and passed, and its ``make coverage`` passed with all 83 cover points of
+`Cover points`_ hit.
 
 .. list-table::
    :header-rows: 1
@@ -434,18 +432,27 @@ not cut a run short.
    * - Build
      - Lines
      - Branches
-     - Excluded lines
-     - Excluded branches
+     - Cover points
    * - Enterprise
-     - 5,318 of 5,323 (99.91 %)
-     - 1,892 of 1,895 (99.84 %)
-     - 75
-     - 13
+     - 99.91 %
+     - 99.84 %
+     - 83 of 83
    * - Client
-     - 5,322 of 5,325 (99.94 %)
-     - 1,892 of 1,895 (99.84 %)
-     - 73
-     - 13
+     - 99.94 %
+     - 99.84 %
+     - 83 of 83
+
+No document holds the point counts of that run, and they were not taken
+again. The last counts on record come from ``CORES=4 make test`` and ``make
+coverage`` in a working copy of 3bab059, which ended with 6,714 passed and 0
+failed: 5,318 of 5,323 lines and 1,892 of 1,895 branches in the enterprise
+build, and 5,322 of 5,325 lines and 1,892 of 1,895 branches in the client
+build. That run excluded 75 lines and 13 branches in the enterprise build and
+73 lines and 13 branches in the client build. Between the two commits the
+encoder's intake and completion stage and the tracker changed, while the
+exclusions and the files that they name did not, so the totals of the
+3e1be89 run can differ from these. Each top-level test is limited to 900 s of
+CPU time, so a loaded machine does not cut a run short.
 
 Cover points
 ------------
@@ -849,9 +856,11 @@ Every ``KS_COVER`` of the RTL is named in the table above, so no cover point
 is listed as a gap. A cover point listed in a table under this heading would be
 reported by ``make coverage`` without failing it.
 
-The lines and branches below stay uncovered in the run of ``make test``
-measured under `Coverage results`_, in both builds unless noted. They are real
-behaviours without a test unless the reason says otherwise.
+The lines and branches below stayed uncovered in the run on 3bab059 named
+under `Coverage results`_, in both builds unless noted. No document holds the
+gap lists of the 3e1be89 run. Line numbers are those of the current files.
+The places are real behaviours without a test unless the reason says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -859,7 +868,7 @@ behaviours without a test unless the reason says otherwise.
    * - Place
      - What is not reached
    * - ``ks_recovery_step.sv`` lines 351 to 355
-     - A failed decode of a member context that the stripe unit has already stopped. The run under `Coverage results`_ counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
+     - A failed decode of a member context that the stripe unit has already stopped. The run on 3bab059 counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
@@ -870,7 +879,7 @@ behaviours without a test unless the reason says otherwise.
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
-   * - ``ks_enc_intake.sv`` lines 123 and 124, enterprise build only
+   * - ``ks_enc_intake.sv`` lines 127 and 128, enterprise build only
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
    * - ``ks_enc_solve.sv`` line 111
      - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
