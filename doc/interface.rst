@@ -412,7 +412,7 @@ lower than the previous entry's row (``ErrProfileOrder``), when its row is more
 than one above the previous entry's row, or the first entry's row is not 0, so
 that a block row would be empty (``ErrProfileEmptyRow``), or when the same row
 and column were already given (``ErrProfileDuplicate``). A refused entry puts
-the load in the failed state. COMMIT is refused with PSLVERR when the load has
+the open load in the failed state. COMMIT is refused with PSLVERR when the load has
 failed (``ErrProfileState``) or when the last entry's row is not ``mb`` - 1
 (``ErrProfileEmptyRow``). After a refused COMMIT, or at any time while a load
 is open, ABORT closes the load and leaves the profile not valid. A failed load
@@ -422,6 +422,9 @@ Further rules of the load window:
 
 * An entry written to a failed load is still checked, and only a refused entry
   sets the failed state.
+* An entry written while no load is open is refused with ``ErrProfileState``
+  and changes nothing else. ``PROF_STATUS`` keeps the fields of the last load,
+  and its failed bit, which is set only while a load is open, stays clear.
 * COMMIT and ABORT ignore the profile field. A ``PROF_CMD`` with command 0, and
   an ABORT or COMMIT with no load open, are refused with ``ErrProfileState``.
 * A COMMIT with no entries is refused with ``ErrProfileEmptyRow`` and info 0.

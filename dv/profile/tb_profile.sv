@@ -506,8 +506,11 @@ module tb_profile;
   // Run one register window access, driven and sampled on the falling edge,
   // and compare the answer with the model's
   task automatic reg_access(input bit write, input logic [ApbAddrW-1:0] addr,
-                            input logic [31:0] wdata, output logic [31:0] rdata, output bit error);
-    @(negedge clk);
+                            input logic [31:0] wdata, output logic [31:0] rdata, output bit error,
+                            input bit now = 1'b0);
+    if (!now) begin
+      @(negedge clk);
+    end
     reg_req_valid = 1'b1;
     reg_req = '{write: write, addr: addr, wdata: wdata};
     @(negedge clk);
@@ -1344,6 +1347,105 @@ module tb_profile;
     end
   endtask
 
+  function automatic logic [31:0] status_word(input int unsigned p, input int unsigned count,
+                                              input bit failed, input bit open);
+    return {5'b0, 11'(count), 10'b0, failed, open, 4'(p)};
+  endfunction
+
+  task automatic expect_status(input logic [31:0] want, input string what);
+    logic [31:0] rdata;
+    reg_read(AddrProfStatus, rdata);
+    tb_check(rdata == want, $sformatf("PROF_STATUS %s: 0x%08h, want 0x%08h", what, rdata, want));
+  endtask
+
+  // Write entries with no load open, the first one a valid first entry of row 0
+  task automatic stray_entries(input int unsigned count, input logic [31:0] status,
+                               input string what, inout int unsigned refused);
+    for (int unsigned i = 0; i < count; i++) begin
+      logic [31:0] word;
+      logic [31:0] rdata;
+      bit error;
+      word = i == 0 ? 32'h0 : $urandom();
+      reg_access(1'b1, AddrProfEntry, word, rdata, error);
+      tb_check(error, $sformatf("entry 0x%08h %s refused", word, what));
+      refused += int'(error);
+    end
+    expect_status(status, what);
+  endtask
+
+  // PROF_ENTRY with no load open is refused and logged, and leaves PROF_STATUS
+  // as it was, whatever came before it
+  task automatic test_stray_entry();
+    geom_t geom;
+    entry_t entries[$];
+    entry_t bad;
+    logic [31:0] rdata;
+    logic [31:0] status;
+    bit error;
+    int unsigned refused = 0;
+
+    $display("[%0d] stray_entry: entries before any load", cycle);
+    stray_entries(6, status_word(0, 0, 1'b0, 1'b0), "before any load", refused);
+
+    $display("[%0d] stray_entry: entries after a commit", cycle);
+    random_code(1'b0, geom, entries);
+    load_profile(7, geom, entries, 1'b1);
+    status = status_word(7, entries.size(), 1'b0, 1'b0);
+    expect_status(status, "after the commit");
+    stray_entries(8, status, "after a commit", refused);
+    prof_cmd(CmdCommit, 7, 1'b1, "COMMIT with no load open");
+    prof_cmd(CmdAbort, 7, 1'b1, "ABORT with no load open");
+    expect_status(status, "after the refused COMMIT and ABORT");
+    list_queue.push_back(7);
+    map_queue[0].push_back(7);
+    drain("fetches of the committed profile");
+
+    $display("[%0d] stray_entry: entries after an aborted failed load", cycle);
+    random_code(1'b0, geom, entries);
+    load_profile(9, geom, entries, 1'b0);
+    bad = '{row: int'(geom.mb), col: 0, shift: 0};
+    reg_access(1'b1, AddrProfEntry, {8'b0, 8'(bad.shift), 8'(bad.col), 4'b0, 4'(bad.row)}, rdata,
+               error);
+    tb_check(error, "entry past the last block row refused");
+    expect_status(status_word(9, entries.size(), 1'b1, 1'b1), "with the failed load open");
+    prof_cmd(CmdAbort, 9, 1'b0, "ABORT of the failed load");
+    status = status_word(9, entries.size(), 1'b0, 1'b0);
+    expect_status(status, "after the ABORT");
+    stray_entries(8, status, "after an abort", refused);
+
+    $display("[%0d] stray_entry: entries after a refused OPEN", cycle);
+    acq_queue[ReadClient].push_back(7);
+    drain("read use of profile 7");
+    reg_write(AddrProfGeom, geom_word(geom), "PROF_GEOM");
+    prof_cmd(CmdOpen, 7, 1'b1, "OPEN of a profile in use");
+    stray_entries(4, status, "after a refused OPEN", refused);
+    release_all(ReadClient);
+    drain("read use released");
+
+    // The next load counts its own entries and takes row 0 first
+    $display("[%0d] stray_entry: a load after the refused entries", cycle);
+    random_code(1'b0, geom, entries);
+    load_profile(7, geom, entries, 1'b1);
+    expect_status(status_word(7, entries.size(), 1'b0, 1'b0), "after the next load");
+    list_queue.push_back(7);
+    drain("fetch of the next load");
+
+    // Reset with a failed load open, then write an entry in the first cycle after it
+    $display("[%0d] stray_entry: an entry in the first cycle after reset", cycle);
+    random_code(1'b0, geom, entries);
+    load_profile(10, geom, entries, 1'b0);
+    reg_access(1'b1, AddrProfEntry, {8'b0, 8'd0, 8'(geom.nb), 4'b0, 4'd0}, rdata, error);
+    tb_check(error, "entry in column nb refused");
+    expect_status(status_word(10, entries.size(), 1'b1, 1'b1), "with the failed load open");
+    apply_reset();
+    reg_access(1'b1, AddrProfEntry, 32'h0, rdata, error, 1'b1);
+    tb_check(error, "entry in the first cycle after reset refused");
+    refused += int'(error);
+    expect_status(status_word(0, 0, 1'b0, 1'b0), "after the entry that followed reset");
+
+    tb_check(refused == 27, $sformatf("%0d entries with no load open refused, want 27", refused));
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("test=%s", test_name)) begin
@@ -1379,6 +1481,7 @@ module tb_profile;
       "share": test_share();
       "llr": test_llr();
       "reset": test_reset();
+      "stray_entry": test_stray_entry();
       "enc_rules": test_enc_rules();
       "enc_shapes": test_enc_shapes();
       "enc_life": test_enc_life();

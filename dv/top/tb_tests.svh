@@ -1854,8 +1854,8 @@ class top_tests extends top_env;
           // Leave the profile commands and LLR data to their own tests, because they act
           if (addr == AddrProfEntry) begin
             reg_write_refused(addr, 32'h0, ErrProfileState, 24'h0, "entry with no load open");
-            saved[AddrProfStatus] |= 32'h20;
-            reg_expect(AddrProfStatus, saved[AddrProfStatus], '1, "failed bit of a refused entry");
+            reg_expect(AddrProfStatus, saved[AddrProfStatus], '1,
+                       "PROF_STATUS after an entry with no load open");
             refused++;
           end else if (addr == AddrProfGeom || addr == AddrLlrAddr) begin
             reg_read(addr, data);

@@ -431,7 +431,7 @@ module ks_profile
             end
           end
         end
-        if (err_valid_d) begin
+        if (err_valid_d && open_q) begin
           failed_d = 1'b1;
         end
       end
@@ -668,6 +668,7 @@ module ks_profile
 
   // Check the load
   `KS_ASSERT(open_not_valid_a, open_q |-> !valid_q[open_profile_q])
+  `KS_ASSERT(failed_only_open_a, failed_q |-> open_q)
   `KS_ASSERT(entries_bound_a, 32'(entries_q) <= MaxEntries)
   `KS_ASSERT(entry_after_clear_a, list_we |-> !sweep_q)
   `KS_ASSERT(tail_same_row_a, win_q == WinEntryMerge && fix_tail_q |-> entries_q >= EntryCountW'(2))
