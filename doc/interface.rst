@@ -1102,8 +1102,9 @@ descriptor issues no read, and its payload is the CRC-32 of no bytes, which is
 Program job outcomes
 ~~~~~~~~~~~~~~~~~~~~
 
-A program descriptor is accepted when ``pdesc_ready_o`` is high, which it is
-not while ``CONTROL.ENABLE`` is clear. A descriptor is checked in this order, and the first cause that applies
+A program descriptor is accepted when ``pdesc_ready_o`` is high, which
+``CONTROL.ENABLE`` controls as `Encoder (ks_enc)`_ states. A descriptor is
+checked in this order, and the first cause that applies
 completes it DESC_ERROR and logs ``ErrDescriptor`` with bit 19 of the info
 set:
 
@@ -1548,8 +1549,13 @@ The intake owns the host context free list (``HOST_CTX`` contexts, numbered from
 profile. It validates each descriptor, acquires the profile through the profile
 unit, takes a context and sends a ``job_t`` to the recovery sequencer. A
 rejected descriptor becomes a ``desc_reject_t`` to the post-decode check and an
-error log entry. ``desc_ready_o`` is low while ``CONTROL.ENABLE`` is clear or no
-host context is free. A ``ctx_release_t`` from the recovery sequencer returns a
+error log entry. ``desc_ready_o`` is low while no host context is free. It
+is a flop that follows ``CONTROL.ENABLE`` one cycle late, as ``pdesc_ready_o``
+does. After a ``CONTROL`` write that clears ``ENABLE`` it is low from the
+cycle after the one in which ``pready_o`` is high for the write, and in that
+cycle it is as it would be without the write. After a write that sets
+``ENABLE`` it stays low up to and including the write's ``pready_o`` cycle. A
+``ctx_release_t`` from the recovery sequencer returns a
 context to its free list and releases its profile use. The post-decode check
 reads a context's tag and destination through a lookup port with one cycle of
 latency.
@@ -2365,6 +2371,15 @@ acquire answer. The intake counts each job from its decision until its
 completion leaves ``pcpl_valid_o`` and decides no further descriptor while
 eight jobs are open, and the completion queue has eight places, so a job's completion is queued at its last plane beat even while
 ``pcpl_ready_i`` is held low.
+
+``pdesc_ready_o`` is a flop loaded from ``CONTROL.ENABLE`` and the room in
+the intake, so it follows the register one cycle late. A ``CONTROL`` write
+takes effect in the cycle in which ``pready_o`` is high for it. After a write
+that clears ``ENABLE``, ``pdesc_ready_o`` is low from the next cycle until
+the enable is set again. In the write's own ``pready_o`` cycle it is as it
+would be without the write, so a descriptor can still be accepted in that
+cycle. After a write that sets ``ENABLE``, ``pdesc_ready_o`` stays low up to
+and including the write's ``pready_o`` cycle and can rise in the next one.
 
 The fetch stage issues the AR bursts of each job in order. It reserves room
 for a whole burst in the input FIFO (192 beats, in RAM) before the burst's

@@ -248,7 +248,7 @@ unless noted.
    * - ``program_boundary``
      - Data parts that end on a beat boundary (Z = 144, ``kb`` = 130, enterprise build only, and Z = 96, ``kb`` = 11), an empty data part (Z = 32, ``kb`` = 1, ``mb`` = 3) and a CRC that crosses a beat boundary (Z = 48), each followed by more program jobs and an OPEN of its profile that must be accepted. Every page is read back OK with ``ERASED_THRESH`` lowered, because the all-zero codeword of the empty data part is N zeros
    * - ``program_enable``
-     - ``CONTROL.ENABLE`` cleared after three of ten queued program descriptors are taken, with backpressure on every program stream. From the second cycle after the write, ``pdesc_ready_o`` must stay low and no descriptor may be taken, and every job already taken must complete while the enable stays clear. The rest are taken once it is set. The enable is then cleared and set at random intervals while 24 programs run, a fifth of them with SLVERR or DECERR on their first beat, with the same check in every window of at least three. Every good page is read back OK
+     - ``CONTROL.ENABLE`` cleared after three of ten queued program descriptors are taken, with backpressure on every program stream. No descriptor may be taken after the write's ``pready_o`` cycle, and every job already taken must complete while the enable stays clear. The rest are taken once it is set. The enable is then cleared and set at random intervals while 24 programs run, a fifth of them with SLVERR or DECERR on their first beat. A monitor of the APB pins follows every ``CONTROL`` write of the test. ``pdesc_ready_o`` and ``desc_ready_o`` must be low in every cycle from the one after the ``pready_o`` cycle of a clearing write to the ``pready_o`` cycle of the write that sets the enable again, over at least four windows. Each ready must also be high in the ``pready_o`` cycle of at least one clearing write, so the check fails on a ready that falls a cycle early as well as late. Every good page is read back OK
    * - ``program_cpl_held``
      - The completion port held closed behind a misaligned job, a job whose last beat answers SLVERR and a good job. The good plane must still be sent, and before any completion leaves ``STAT_PROG_CPL`` must read zero, ``PROF_VALID`` must show no profile in use, both error log entries must be in the log and an OPEN of the profile must be accepted. The completions then leave in order. A second round resets the block with completions waiting at the closed port, read bursts open and a plane part sent, presents a program descriptor and a ``PROF_VALID`` read (which must return 0) in the first cycle after reset, and checks the traffic after it and its read-back.
    * - ``program_no_acquire``

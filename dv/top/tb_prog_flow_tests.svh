@@ -4,8 +4,14 @@ class prog_flow_tests extends prog_tests;
 
   static bit toggling = 0;
   static bit toggler_done = 1;
-  static int unsigned ready_while_clear = 0;
+  static bit watching = 0;
+  static bit watcher_done = 1;
   static int unsigned clear_windows = 0;
+  static int unsigned cycles_clear = 0;
+  static int unsigned pdesc_high_clear = 0;
+  static int unsigned desc_high_clear = 0;
+  static int unsigned pdesc_high_at_write = 0;
+  static int unsigned desc_high_at_write = 0;
 
   // Look for a logged entry of a program tag
   static function bit logged(err_code_e code, logic [TagW-1:0] tag);
@@ -25,28 +31,37 @@ class prog_flow_tests extends prog_tests;
     return d;
   endfunction
 
-  // Count the cycles with pdesc_ready_o high over a number of cycles
-  static task watch_ready_low(input int unsigned cycles, output int unsigned high);
-    high = 0;
-    repeat (cycles) begin
+  // Follow the CONTROL writes at the APB pins. Both descriptor readies must be low from the cycle
+  // after the pready_o cycle of a write that clears ENABLE up to the pready_o cycle of the write
+  // that sets it again. In the clearing write's own pready_o cycle they may still be high.
+  static task watch_enable();
+    bit enabled = 1;
+    watcher_done = 0;
+    while (watching) begin
+      bit written;
       @(posedge clk);
-      if (pdesc_ready !== 1'b0) high++;
+      written = psel && penable && pready && pwrite && paddr == RegControl;
+      if (!enabled) begin
+        cycles_clear++;
+        if (pdesc_ready !== 1'b0) pdesc_high_clear++;
+        if (desc_ready !== 1'b0) desc_high_clear++;
+      end else if (written && !pwdata[0]) begin
+        clear_windows++;
+        if (pdesc_ready === 1'b1) pdesc_high_at_write++;
+        if (desc_ready === 1'b1) desc_high_at_write++;
+      end
+      if (written) enabled = pwdata[0];
     end
+    watcher_done = 1;
   endtask
 
   // Clear and set CONTROL.ENABLE at random until told to stop
   static task toggle_enable();
     toggler_done = 0;
     while (toggling) begin
-      int unsigned high;
       repeat ($urandom_range(700, 150)) @(posedge clk);
       reg_write(RegControl, 32'h0);
-
-      // Skip two cycles, because the ready is registered from the enable
-      repeat (2) @(posedge clk);
-      watch_ready_low($urandom_range(300, 20), high);
-      ready_while_clear += high;
-      clear_windows++;
+      repeat ($urandom_range(300, 20)) @(posedge clk);
       reg_write(RegControl, 32'h1);
     end
     toggler_done = 1;
@@ -58,7 +73,6 @@ class prog_flow_tests extends prog_tests;
     prog_desc_t mixed[$];
     prog_desc_t bad[$];
     int unsigned taken;
-    int unsigned high;
     longint unsigned start;
     int from;
     set_noise();
@@ -66,6 +80,10 @@ class prog_flow_tests extends prog_tests;
     load_enc(0, enc_big());
     load_enc(1, "enc_z32");
     prog_backpressure();
+    watching = 1;
+    fork
+      watch_enable();
+    join_none
 
     // Clear the enable once the block has taken three of ten descriptors
     note("program_enable: enable cleared with jobs in flight");
@@ -75,25 +93,20 @@ class prog_flow_tests extends prog_tests;
     start = cycle;
     while (u_pdesc.sent < 3 && cycle - start < 20_000) @(posedge clk);
     reg_write(RegControl, 32'h0);
-    repeat (2) @(posedge clk);
+
+    // Count a descriptor taken in the write's own pready_o cycle
+    @(posedge clk);
     taken = u_pdesc.sent;
     require(taken < first.size(), "descriptors still waiting when the enable is cleared");
 
-    // Watch the ready until every taken job has completed, and at least 3,000 cycles
+    // Wait until every taken job has completed, and at least 3,000 cycles
     start = cycle;
-    high  = 0;
-    while ((prog_live() > 0 || cycle - start < 3000) && cycle - start < 100_000) begin
-      int unsigned now_high;
-      watch_ready_low(1, now_high);
-      high += now_high;
-    end
+    while ((prog_live() > 0 || cycle - start < 3000) && cycle - start < 100_000) @(posedge clk);
     note($sformatf(
          "program_enable: %0d descriptors taken, %0d completions while the enable was clear",
          taken,
          prog_completions
          ));
-    require(high == 0, $sformatf(
-            "pdesc_ready_o low while CONTROL.ENABLE is clear (%0d cycles high)", high));
     require(u_pdesc.sent == taken, "no program descriptor taken while CONTROL.ENABLE is clear");
     require(prog_live() == 0, "every job taken before the clear completes while it is clear");
     require(prog_completions == taken, "one completion for each descriptor taken");
@@ -129,13 +142,24 @@ class prog_flow_tests extends prog_tests;
     wait_programs(400_000, "programs while the enable toggles");
     toggling = 0;
     wait (toggler_done);
+    watching = 0;
+    wait (watcher_done);
     note($sformatf(
-         "program_enable: %0d windows with the enable clear, %0d cycles with the ready high in them",
+         "program_enable: %0d windows, %0d cycles with the enable clear, readies high in the write cycle %0d (pdesc) and %0d (desc)",
          clear_windows,
-         ready_while_clear
+         cycles_clear,
+         pdesc_high_at_write,
+         desc_high_at_write
          ));
-    require(clear_windows >= 3, "the enable was cleared at least three times under traffic");
-    require(ready_while_clear == 0, "pdesc_ready_o low in every window with the enable clear");
+    require(clear_windows >= 4, "the enable was cleared at least three times under traffic");
+    require(pdesc_high_clear == 0, $sformatf(
+            "pdesc_ready_o low from the cycle after the clearing write (%0d cycles high)",
+            pdesc_high_clear));
+    require(desc_high_clear == 0, $sformatf(
+            "desc_ready_o low from the cycle after the clearing write (%0d cycles high)",
+            desc_high_clear));
+    require(pdesc_high_at_write > 0 && desc_high_at_write > 0,
+            "each ready still high in the pready_o cycle of a clearing write at least once");
     require(count_prog(mixed, ProgOk) == mixed.size(), "every good program OK while toggling");
     require(count_prog(bad, ProgReadError) == bad.size(), "every failed read READ_ERROR");
 
