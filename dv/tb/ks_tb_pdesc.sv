@@ -23,8 +23,9 @@ module ks_tb_pdesc
     pending.push_back(desc);
   endfunction
 
+  // The descriptor on offer stays at the head of the queue until it is taken
   function automatic int unsigned queued();
-    return pending.size() + int'(pdesc_valid_o);
+    return pending.size();
   endfunction
 
   // Present queued descriptors with random gaps, holding each until taken
