@@ -248,7 +248,7 @@ unless noted.
    * - ``program_boundary``
      - Data parts that end on a beat boundary (Z = 144, ``kb`` = 130, enterprise build only, and Z = 96, ``kb`` = 11), an empty data part (Z = 32, ``kb`` = 1, ``mb`` = 3) and a CRC that crosses a beat boundary (Z = 48), each followed by more program jobs and an OPEN of its profile that must be accepted. Every page is read back OK with ``ERASED_THRESH`` lowered, because the all-zero codeword of the empty data part is N zeros
    * - ``program_enable``
-     - ``CONTROL.ENABLE`` cleared after three of ten queued program descriptors are taken, with backpressure on every program stream. From the second cycle after the write, ``pdesc_ready_o`` must stay low and no descriptor may be taken, and every job already taken must complete while the enable stays clear. The rest are taken once it is set. The enable is then cleared and set at random intervals while 24 programs run, a fifth of them with SLVERR or DECERR on their first beat, with the same check in every window of at least three. Every good page is read back OK
+     - ``CONTROL.ENABLE`` cleared after three of ten queued program descriptors are taken, with backpressure on every program stream. No descriptor may be taken after the write's ``pready_o`` cycle, and every job already taken must complete while the enable stays clear. The rest are taken once it is set. The enable is then cleared and set at random intervals while 24 programs run, a fifth of them with SLVERR or DECERR on their first beat. A monitor of the APB pins follows every ``CONTROL`` write of the test. ``pdesc_ready_o`` and ``desc_ready_o`` must be low in every cycle from the one after the ``pready_o`` cycle of a clearing write to the ``pready_o`` cycle of the write that sets the enable again, over at least four windows. Each ready must also be high in the ``pready_o`` cycle of at least one clearing write, so the check fails on a ready that falls a cycle early as well as late. Every good page is read back OK
    * - ``program_cpl_held``
      - The completion port held closed behind a misaligned job, a job whose last beat answers SLVERR and a good job. The good plane must still be sent, and before any completion leaves ``STAT_PROG_CPL`` must read zero, ``PROF_VALID`` must show no profile in use, both error log entries must be in the log and an OPEN of the profile must be accepted. The completions then leave in order. A second round resets the block with completions waiting at the closed port, read bursts open and a plane part sent, presents a program descriptor and a ``PROF_VALID`` read (which must return 0) in the first cycle after reset, and checks the traffic after it and its read-back.
    * - ``program_no_acquire``
@@ -330,8 +330,8 @@ a closing line with no failed check and no assertion error in its log.
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
    * - ``dv/profile`` (four map ports at 256 lanes, two at 128)
-     - ``list``, ``share``, ``llr``, ``reset``, ``map``, ``map_ports``, ``enc_rules``, ``enc_shapes``, ``enc_life``, ``enc_acquire``, ``enc_race``
-     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged. ``map_ports`` keeps every map port requesting and fails when a fetch starts while another runs or a port waits for more than one grant of each other port. A model of the load window and of both acquire clients follows the unit edge by edge: every window answer, error log entry, acquire answer and use count is checked against it, and its encodable bit comes from the whole entry list at COMMIT. ``enc_rules`` breaks each rule of the parity structure on its own (``mb`` of 1 and 2, the third circulant of column ``kb`` missing or doubled, row 0 or the last row missing, shifts a that differ, the odd shift in row 0 or the last row, a second circulant in row 0 or the last row of column ``kb``, which the load refuses, a dual-diagonal circulant shifted, moved or missing, an extra circulant in the first, a random and the last dual-diagonal column). ``enc_shapes`` commits encodable profiles with ``mb`` = 3, r = 1 and r = ``mb`` - 2, Z = 32 and Z = 256 (refused at 128 lanes), ``kb`` = 140 of payload degree 4, a dense payload and random shapes, and fetches their maps and lists. ``enc_life`` follows the bit across OPEN, COMMIT, ABORT, refused OPEN and COMMIT, a failed load and reset in mid-load, with acquires in the first cycle after reset. ``enc_acquire`` runs random acquires and releases of both clients with reloads and reads of ``PROF_VALID`` and ``PROF_ENCODABLE``, requires cycles with both acquires and with both releases on one profile, holds 264 read and 64 program uses of one profile, and checks every count back at zero. ``enc_race`` presents acquires from three cycles before to three after an OPEN and from two before to two after a COMMIT, and checks both acquire ports held off while a command is served
+     - ``list``, ``share``, ``llr``, ``reset``, ``map``, ``map_ports``, ``enc_rules``, ``enc_shapes``, ``enc_life``, ``enc_acquire``, ``enc_race``, ``stray_entry``
+     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged. ``map_ports`` keeps every map port requesting and fails when a fetch starts while another runs or a port waits for more than one grant of each other port. A model of the load window and of both acquire clients follows the unit edge by edge: every window answer, error log entry, acquire answer and use count is checked against it, and its encodable bit comes from the whole entry list at COMMIT. ``enc_rules`` breaks each rule of the parity structure on its own (``mb`` of 1 and 2, the third circulant of column ``kb`` missing or doubled, row 0 or the last row missing, shifts a that differ, the odd shift in row 0 or the last row, a second circulant in row 0 or the last row of column ``kb``, which the load refuses, a dual-diagonal circulant shifted, moved or missing, an extra circulant in the first, a random and the last dual-diagonal column). ``enc_shapes`` commits encodable profiles with ``mb`` = 3, r = 1 and r = ``mb`` - 2, Z = 32 and Z = 256 (refused at 128 lanes), ``kb`` = 140 of payload degree 4, a dense payload and random shapes, and fetches their maps and lists. ``enc_life`` follows the bit across OPEN, COMMIT, ABORT, refused OPEN and COMMIT, a failed load and reset in mid-load, with acquires in the first cycle after reset. ``enc_acquire`` runs random acquires and releases of both clients with reloads and reads of ``PROF_VALID`` and ``PROF_ENCODABLE``, requires cycles with both acquires and with both releases on one profile, holds 264 read and 64 program uses of one profile, and checks every count back at zero. ``enc_race`` presents acquires from three cycles before to three after an OPEN and from two before to two after a COMMIT, and checks both acquire ports held off while a command is served. ``stray_entry`` writes ``PROF_ENTRY`` with no load open after reset, after a COMMIT, after the ABORT of a failed load, after an OPEN refused as busy and in the first cycle after a reset that cut a failed load short. Each entry must be refused with its ``ErrProfileState`` entry, and ``PROF_STATUS`` must keep the last load's profile and count with the open and failed bits clear. The next load must then count its own entries from zero and commit
    * - ``dv/regs``
      - Header check and register testbench on both builds
      - The C header against the RTL's addresses and enum values, and the program path's registers, fields and codes against the specification's figures. Every register's reset value, read-back and refusals, writes to ``PROF_STATUS``, ``PROF_VALID`` and ``PROF_ENCODABLE`` refused, ``PROF_ENCODABLE`` of an encodable and a non-encodable load through the register file, unmapped addresses around the new registers (0x058, 0x05C, 0x36C, 0x372, 0x37C, 0x380). The statistics counters, ``STAT_PROG_CPL`` included, per event, at random, to saturation and across ``STAT_CLEAR``. The error log takes all eight sources in one cycle in order, the encoder sixth and the register file's own entry last, and keeps only the first three when it has room for three
@@ -421,12 +421,10 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from ``CORES=4 make test`` and ``make coverage`` in a
-working copy of 3bab059, which holds the encoder. The run ended with 6,714
-passed and 0 failed, and no test failed outside ``dv/top/known_failing.txt``. The ``valley_start`` test,
-the finish queue testbench and both encoder testbenches are part of that run.
-Each top-level test is limited to 900 s of CPU time, so a loaded machine does
-not cut a run short.
+The figures below come from the clean-clone run of ``.ci/run`` on 3e1be89,
+the run whose figures the README gives. Its ``make test`` counted 6,726 checks
+and passed, and its ``make coverage`` passed with all 83 cover points of
+`Cover points`_ hit.
 
 .. list-table::
    :header-rows: 1
@@ -434,18 +432,27 @@ not cut a run short.
    * - Build
      - Lines
      - Branches
-     - Excluded lines
-     - Excluded branches
+     - Cover points
    * - Enterprise
-     - 5,318 of 5,323 (99.91 %)
-     - 1,892 of 1,895 (99.84 %)
-     - 75
-     - 13
+     - 99.91 %
+     - 99.84 %
+     - 83 of 83
    * - Client
-     - 5,322 of 5,325 (99.94 %)
-     - 1,892 of 1,895 (99.84 %)
-     - 73
-     - 13
+     - 99.94 %
+     - 99.84 %
+     - 83 of 83
+
+No document holds the point counts of that run, and they were not taken
+again. The last counts on record come from ``CORES=4 make test`` and ``make
+coverage`` in a working copy of 3bab059, which ended with 6,714 passed and 0
+failed: 5,318 of 5,323 lines and 1,892 of 1,895 branches in the enterprise
+build, and 5,322 of 5,325 lines and 1,892 of 1,895 branches in the client
+build. That run excluded 75 lines and 13 branches in the enterprise build and
+73 lines and 13 branches in the client build. Between the two commits the
+encoder's intake and completion stage and the tracker changed, while the
+exclusions and the files that they name did not, so the totals of the
+3e1be89 run can differ from these. Each top-level test is limited to 900 s of
+CPU time, so a loaded machine does not cut a run short.
 
 Cover points
 ------------
@@ -869,9 +876,11 @@ Every ``KS_COVER`` of the RTL is named in the table above, so no cover point
 is listed as a gap. A cover point listed in a table under this heading would be
 reported by ``make coverage`` without failing it.
 
-The lines and branches below stay uncovered in the run of ``make test``
-measured under `Coverage results`_, in both builds unless noted. They are real
-behaviours without a test unless the reason says otherwise.
+The lines and branches below stayed uncovered in the run on 3bab059 named
+under `Coverage results`_, in both builds unless noted. No document holds the
+gap lists of the 3e1be89 run. Line numbers are those of the current files.
+The places are real behaviours without a test unless the reason says
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -879,7 +888,7 @@ behaviours without a test unless the reason says otherwise.
    * - Place
      - What is not reached
    * - ``ks_recovery_step.sv`` lines 351 to 355
-     - A failed decode of a member context that the stripe unit has already stopped. The run under `Coverage results`_ counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
+     - A failed decode of a member context that the stripe unit has already stopped. The run on 3bab059 counts these lines as hit in the client build, but only in ``program_reset``, which starts no stripe job. The top-level testbench counts, by kind, the events that the sequencer takes for a stopped member context. In a later ``CORES=2 make test`` with ``stripe_stop_decode`` added (6,716 passed, 0 failed), only ``stripe_two_fail``, ``stripe_stop_slot``, ``stripe_reload`` and ``stripe_stop_decode`` take such events, and only ``stripe_stop_decode`` takes a failed decode, in both builds. The line counts that the same run gives ``program_reset`` (both builds) and ``soft_rate`` (enterprise build) are therefore evaluations of the combinational block on an event that it does not take. ``stripe_stop_decode`` was written for this arm, and with it ``make coverage`` reports these lines as hit in both builds
    * - ``ks_recovery_step.sv`` line 482, ``cond_then``
      - A context that takes a recovery place and, in the same event, finishes or goes to stripe rebuild. The specification puts the history lookup between a failed first decode and any finish or hand-over to rebuild, even with the budget spent. The two events that it leaves open do not reach this arm in either build: a waiter with a spent budget admitted when the place is given up (``stripe_late_place``) and a miscorrected first read whose write fails (``miscorrect``). Whether another sequence at the ports reaches it has not been analysed
    * - ``ks_staging_pool.sv`` line 321, ``cond_then``
@@ -890,7 +899,7 @@ behaviours without a test unless the reason says otherwise.
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
-   * - ``ks_enc_intake.sv`` lines 123 and 124, enterprise build only
+   * - ``ks_enc_intake.sv`` lines 127 and 128, enterprise build only
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
    * - ``ks_enc_solve.sv`` line 111
      - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
@@ -1077,6 +1086,18 @@ picked each fault from the operators in ``dv/mutants/operators.tsv``. The table
 was committed before any run. A row leaves it only if it does not build or its
 line is gone, and later draws only add rows. A row's test may be re-pointed
 after a check run.
+
+A draw takes only lines that both the simulations of the mutant run and
+synthesis compile. Lines inside ``ifndef KS_ASSERT_OFF``, ``ifdef FORMAL``
+and ``ifndef SYNTHESIS`` blocks are left out, and so are the lines of the
+assertion and cover macros. Row m38 was drawn before checker blocks were left
+out and stays in the table. To see which lines of a file a draw can take, and
+which lines its blocks keep out, run the draw script with ``--candidates``. It
+writes nothing:
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --candidates rtl/enc/ks_enc_out.sv
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
