@@ -1296,7 +1296,10 @@ taken is taken in that cycle, so a sense event of a flash request handshake in
 cycle t is taken in cycle t + 1 unless an erase or an alternation holds it.
 
 Events take effect in the order they are taken, each seeing every earlier
-one, whatever their sets. A sense or decode event taken while
+one whole, whatever their sets. The whole effect of an event includes whether
+its request was queued or kept pending, which is decided in cycle c + 8 for an
+event taken in cycle c (see `Requests`_), so a model at the ports can apply
+each event in that cycle. A sense or decode event taken while
 ``HEALTH_CTRL.ENABLE`` is clear, in the cycle of a clear pulse or while
 ``HEALTH_STATUS.SWEEP`` is set is dropped. An erase event is dropped only in
 the cycle of a clear pulse or while the sweep runs, because the sweep removes
