@@ -1,0 +1,9 @@
++incdir+rtl/lib
+rtl/ks_pkg.sv
+rtl/lib/ks_ram_1r1w.sv
+rtl/lib/ks_fifo.sv
+rtl/health/ks_health_pkg.sv
+rtl/health/ks_health_table.sv
+rtl/health/ks_health_events.sv
+rtl/health/ks_health_score.sv
+rtl/health/ks_health.sv
