@@ -56,7 +56,7 @@ module ks_health_events
   logic take_mdec;
   logic take_erase;
 
-  // Event FIFOs
+  // Queue the events of each source
   logic sense_wait;
   logic hdec_wait;
   logic mdec_wait;
