@@ -1,0 +1,968 @@
+// Health table pipeline
+
+`include "ks_assert.svh"
+
+module ks_health_table
+  import ks_pkg::*;
+  import ks_health_pkg::*;
+#(
+    parameter int unsigned SETS = 1024
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Thresholds (rd_thresh, ret_thresh) of the settings
+    input health_cfg_t cfg_i,
+
+    // Clear pulse, ignored while the sweep runs, and the sweep state
+    input  logic         clear_i,
+    output logic         sweep_busy_o,
+    output sense_count_t floor_max_o,
+
+    // One op a cycle, no ready: the op of an event taken in cycle c arrives in cycle c + OpLatency
+    input logic       op_valid_i,
+    input health_op_t op_i,
+
+    // Refresh requests
+    output logic         refresh_valid_o,
+    input  logic         refresh_ready_i,
+    output refresh_req_t refresh_o,
+
+    // Requests lost in this cycle
+    output logic [HealthLostW-1:0] lost_o
+);
+
+  localparam int unsigned KeyW = DieW + BlockW;
+  localparam int unsigned SetW = $clog2(SETS);
+  localparam int unsigned WayW = $clog2(HealthWays);
+  localparam int unsigned FoldParts = (KeyW + SetW - 1) / SetW;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned BankDepth = SETS < MacroDepth ? SETS : MacroDepth;
+  localparam int unsigned Banks = SETS / BankDepth;
+  localparam int unsigned WordW = $clog2(BankDepth);
+  localparam int unsigned BankW = Banks > 1 ? $clog2(Banks) : 1;
+  localparam int unsigned PendingW = $clog2(HealthWays * SETS + 1);
+  localparam int unsigned SweepW = $clog2(SETS + SweepLag);
+  localparam int unsigned QueueCountW = $clog2(RefreshDepth + 1);
+  localparam int unsigned CommitDelay = RaiseLatency - OpLatency;
+
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic [SetW-1:0] set_t;
+  typedef logic [WayW-1:0] way_index_t;
+  typedef logic [HealthWays-1:0] way_mask_t;
+  typedef logic [Banks-1:0] bank_mask_t;
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [WordW-1:0] word_t;
+  typedef logic [PendingW-1:0] pending_count_t;
+  typedef logic [SweepW-1:0] sweep_count_t;
+
+  // The way keeps the whole key, so the walk can rebuild a request from the
+  // entry alone. A line is 248 bits and fills four 64-bit macros.
+  typedef struct packed {
+    logic valid;
+    key_t key;
+    sense_count_t count;
+    logic requested;
+    logic pending;
+    refresh_reason_e reason;
+    logic [PageTypeW-1:0] page_type;
+  } entry_t;
+
+  typedef struct packed {
+    sense_count_t floor;
+    entry_t [HealthWays-1:0] way;
+  } line_t;
+
+  typedef enum logic [1:0] {
+    SlotSense  = 2'd0,
+    SlotDecode = 2'd1,
+    SlotErase  = 2'd2,
+    SlotWalk   = 2'd3
+  } slot_e;
+
+  // One pipeline slot: an op, or a visit of the pending walk
+  typedef struct packed {
+    slot_e kind;
+    set_t set;
+    key_t key;
+    logic [PageTypeW-1:0] page_type;
+    logic [StrobeW-1:0] strobes;
+    health_score_t score;
+  } slot_t;
+
+  localparam sense_count_t CountMax = '1;
+  localparam sweep_count_t SweepStart = sweep_count_t'(SweepLag - 1);
+  localparam sweep_count_t SweepFirst = sweep_count_t'(SweepLag);
+  localparam sweep_count_t SweepLast = sweep_count_t'(SETS + SweepLag - 1);
+
+  function automatic set_t fold_key(key_t key);
+    logic [FoldParts*SetW-1:0] padded;
+    set_t folded;
+    padded = (FoldParts * SetW)'(key);
+    folded = '0;
+    for (int unsigned i = 0; i < FoldParts; i++) begin
+      folded = folded ^ padded[i*SetW+:SetW];
+    end
+    return folded;
+  endfunction
+
+  function automatic bank_t bank_index(set_t set);
+    return bank_t'(set >> WordW);
+  endfunction
+
+  function automatic bank_mask_t bank_of(set_t set);
+    return bank_mask_t'(1) << bank_index(set);
+  endfunction
+
+  function automatic slot_e slot_of(health_op_e kind);
+    unique case (kind)
+      OpDecode: return SlotDecode;
+      OpErase:  return SlotErase;
+      default:  return SlotSense;
+    endcase
+  endfunction
+
+  // Add strobes to a count, and flag a sum past the largest count
+  function automatic logic [SenseCountW:0] add_strobes(sense_count_t count,
+                                                       logic [StrobeW-1:0] strobes);
+    return {1'b0, count} + (SenseCountW + 1)'(strobes);
+  endfunction
+
+  function automatic sense_count_t saturate(logic [SenseCountW:0] sum);
+    return sum[SenseCountW] ? CountMax : sum[SenseCountW-1:0];
+  endfunction
+
+  logic sweep_q;
+  sweep_count_t sweep_count_q;
+  pending_count_t pending_count_q;
+  logic queue_ready;
+  line_t commit_line;
+
+  // Hold the thresholds for OpLatency cycles, so each op compares against the
+  // settings of the cycle in which its event was taken
+  sense_count_t [OpLatency-1:0] rd_thresh_q;
+  health_score_t [OpLatency-1:0] ret_thresh_q;
+
+  always_ff @(posedge clk_i) begin
+    rd_thresh_q  <= {rd_thresh_q[OpLatency-2:0], cfg_i.rd_thresh};
+    ret_thresh_q <= {ret_thresh_q[OpLatency-2:0], cfg_i.ret_thresh};
+  end
+
+  // Only the thresholds of the settings are used here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.step_weight, cfg_i.corr_weight, cfg_i.iter_weight,
+                        cfg_i.neg_weight, cfg_i.unc_weight};
+
+  // Accept stage: an op, or else a walk visit while requests are pending
+  set_t  walk_set_q;
+  logic  walk_issue;
+  slot_t a_slot;
+  logic  a_valid;
+
+  assign walk_issue = !op_valid_i && pending_count_q != '0 && !sweep_q && !clear_i;
+  assign a_valid = op_valid_i || walk_issue;
+
+  always_comb begin
+    a_slot.kind = op_valid_i ? slot_of(op_i.kind) : SlotWalk;
+    a_slot.key = {op_i.die, op_i.block};
+    a_slot.set = op_valid_i ? fold_key({op_i.die, op_i.block}) : walk_set_q;
+    a_slot.page_type = op_i.page_type;
+    a_slot.strobes = op_i.kind == OpSense ? op_i.strobes : '0;
+    a_slot.score = op_i.score;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_set_q <= '0;
+    end else if (walk_issue) begin
+      walk_set_q <= walk_set_q + 1'b1;
+    end
+  end
+
+  // Read stage: the banks read the set from the address flops
+  logic r_valid_q;
+  slot_t r_slot_q;
+  sense_count_t r_rd_thresh_q;
+  health_score_t r_ret_thresh_q;
+  bank_mask_t read_idle_q;
+  word_t read_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q   <= 1'b0;
+      read_idle_q <= '1;
+    end else begin
+      r_valid_q   <= a_valid;
+      read_idle_q <= a_valid ? ~bank_of(a_slot.set) : '1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_valid) begin
+      r_slot_q <= a_slot;
+      r_rd_thresh_q <= rd_thresh_q[OpLatency-1];
+      r_ret_thresh_q <= ret_thresh_q[OpLatency-1];
+      read_word_q <= a_slot.set[WordW-1:0];
+    end
+  end
+
+  // Turn the thresholds into a count to reach before the strobes are added
+  // and a decision on the score. A sense meets the threshold when the count
+  // before it is at least rd_thresh - strobes, so the compare needs no add.
+  logic [SenseCountW:0] r_gap;
+  assign r_gap = {1'b0, r_rd_thresh_q} - (SenseCountW + 1)'(r_slot_q.strobes);
+
+  // Compare the set with the three writes that its read misses: the commit
+  // in the next cycle, the write in flight and the write landing now
+  logic l_valid_q;
+  slot_t l_slot_q;
+  sense_count_t l_gap_q;
+  logic l_gap_none_q;
+  logic l_score_met_q;
+  logic l_from_commit_q;
+  logic l_from_write_q;
+  logic l_from_held_q;
+
+  logic m_valid_q;
+  slot_t m_slot_q;
+  sense_count_t m_gap_q;
+  logic m_gap_none_q;
+  logic m_score_met_q;
+  logic m_from_commit_q;
+  line_t m_line_q;
+
+  logic u_valid_q;
+  slot_t u_slot_q;
+  sense_count_t u_gap_q;
+  logic u_gap_none_q;
+  logic u_score_met_q;
+  logic u_from_commit_q;
+  line_t u_line_q;
+
+  logic c_valid_q;
+  slot_e c_kind_q;
+  set_t c_set_q;
+  key_t c_key_q;
+  logic [StrobeW-1:0] c_strobes_q;
+
+  logic write_valid_q;
+  set_t write_set_q;
+  line_t write_line_q;
+  line_t held_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      l_valid_q <= 1'b0;
+    end else begin
+      l_valid_q <= r_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      l_slot_q <= r_slot_q;
+      l_gap_q <= r_gap[SenseCountW-1:0];
+      l_gap_none_q <= r_gap[SenseCountW];
+      l_score_met_q <= r_slot_q.score >= r_ret_thresh_q;
+      l_from_commit_q <= u_valid_q && u_slot_q.set == r_slot_q.set;
+      l_from_write_q <= c_valid_q && c_set_q == r_slot_q.set;
+      l_from_held_q <= write_valid_q && write_set_q == r_slot_q.set;
+    end
+  end
+
+  // Line stage: take the bank's word unless a newer line is in flight
+  logic [$bits(line_t)-1:0] bank_rdata[Banks];
+  line_t ram_line;
+  line_t l_line;
+
+  assign ram_line = line_t'(bank_rdata[bank_index(l_slot_q.set)]);
+
+  always_comb begin
+    if (l_from_commit_q) begin
+      l_line = commit_line;
+    end else if (l_from_write_q) begin
+      l_line = write_line_q;
+    end else if (l_from_held_q) begin
+      l_line = held_line_q;
+    end else begin
+      l_line = ram_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+    end else begin
+      m_valid_q <= l_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (l_valid_q) begin
+      m_slot_q <= l_slot_q;
+      m_gap_q <= l_gap_q;
+      m_gap_none_q <= l_gap_none_q;
+      m_score_met_q <= l_score_met_q;
+      m_line_q <= l_line;
+      m_from_commit_q <= u_valid_q && u_slot_q.set == l_slot_q.set;
+    end
+  end
+
+  // Merge stage: only the commit can still be newer than the line
+  line_t m_line;
+  assign m_line = m_from_commit_q ? commit_line : m_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      u_valid_q <= 1'b0;
+    end else begin
+      u_valid_q <= m_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_valid_q) begin
+      u_slot_q <= m_slot_q;
+      u_gap_q <= m_gap_q;
+      u_gap_none_q <= m_gap_none_q;
+      u_score_met_q <= m_score_met_q;
+      u_line_q <= m_line;
+      u_from_commit_q <= u_valid_q && u_slot_q.set == m_slot_q.set;
+    end
+  end
+
+  // Update stage. Back-to-back ops on one set close their loop here through
+  // the commit line, so everything that does not depend on the line was
+  // formed upstream, and every count sum and compare is made for all four
+  // ways at once and picked afterwards.
+  line_t u_line;
+  assign u_line = u_from_commit_q ? commit_line : u_line_q;
+
+  way_mask_t valid;
+  way_mask_t hit;
+  way_mask_t pending;
+  way_mask_t requested;
+  way_mask_t above_floor;
+  way_mask_t reaches;
+  way_mask_t saturates;
+  sense_count_t [HealthWays-1:0] bumped;
+  logic [HealthWays-1:0][HealthWays-1:0] ahead;
+  logic [SenseCountW:0] floor_sum;
+  sense_count_t floor_bumped;
+  logic floor_saturates;
+  logic floor_reaches;
+
+  always_comb begin
+    for (int unsigned w = 0; w < HealthWays; w++) begin
+      logic [SenseCountW:0] sum;
+      valid[w] = u_line.way[w].valid;
+      hit[w] = valid[w] && u_line.way[w].key == u_slot_q.key;
+      pending[w] = valid[w] && u_line.way[w].pending;
+      requested[w] = u_line.way[w].requested;
+      above_floor[w] = u_line.way[w].count > u_line.floor;
+      reaches[w] = u_gap_none_q || u_line.way[w].count >= u_gap_q;
+      sum = add_strobes(u_line.way[w].count, u_slot_q.strobes);
+      saturates[w] = sum[SenseCountW];
+      bumped[w] = saturate(sum);
+    end
+    floor_sum = add_strobes(u_line.floor, u_slot_q.strobes);
+    floor_saturates = floor_sum[SenseCountW];
+    floor_bumped = saturate(floor_sum);
+    floor_reaches = u_gap_none_q || u_line.floor >= u_gap_q;
+
+    // Rank the counts, the lower way first among equals
+    for (int unsigned i = 0; i < HealthWays; i++) begin
+      ahead[i][i] = 1'b1;
+      for (int unsigned j = i + 1; j < HealthWays; j++) begin
+        ahead[i][j] = u_line.way[i].count <= u_line.way[j].count;
+        ahead[j][i] = !ahead[i][j];
+      end
+    end
+  end
+
+  // Pick the victim: the lowest free way, else the lowest count among the
+  // ways without a pending request, else the lowest count of all
+  way_mask_t free_way;
+  way_mask_t eligible;
+  way_mask_t victim;
+
+  always_comb begin
+    free_way = ~valid;
+    eligible = valid & ~pending;
+    if (eligible == '0) begin
+      eligible = valid;
+    end
+    victim = '0;
+    if (free_way != '0) begin
+      for (int w = HealthWays - 1; w >= 0; w--) begin
+        if (free_way[w]) begin
+          victim = way_mask_t'(1) << w;
+        end
+      end
+    end else begin
+      for (int unsigned w = 0; w < HealthWays; w++) begin
+        victim[w] = eligible[w];
+        for (int unsigned j = 0; j < HealthWays; j++) begin
+          if (eligible[j] && !ahead[w][j]) begin
+            victim[w] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the way that the op works on and its values
+  logic hit_any;
+  logic evict;
+  logic floor_rise;
+  way_mask_t target;
+  way_index_t target_index;
+  sense_count_t target_count;
+  sense_count_t target_bumped;
+  logic target_saturates;
+  logic target_reaches;
+  logic target_pending;
+  logic target_requested;
+
+  assign hit_any = hit != '0;
+  assign target  = hit_any ? hit : victim;
+
+  always_comb begin
+    target_index = '0;
+    target_count = '0;
+    target_bumped = '0;
+    target_saturates = 1'b0;
+    target_reaches = 1'b0;
+    target_pending = 1'b0;
+    target_requested = 1'b0;
+    for (int unsigned w = 0; w < HealthWays; w++) begin
+      if (target[w]) begin
+        target_index = way_index_t'(w);
+        target_count = u_line.way[w].count;
+        target_bumped = bumped[w];
+        target_saturates = saturates[w];
+        target_reaches = reaches[w];
+        target_pending = pending[w];
+        target_requested = requested[w];
+      end
+    end
+  end
+
+  assign evict = !hit_any && (victim & valid) != '0;
+  assign floor_rise = !hit_any && (victim & valid & above_floor) != '0;
+
+  // A miss starts from the floor after the eviction, which is the victim's
+  // count when that is above the old floor
+  sense_count_t new_count;
+  logic new_saturates;
+  logic new_reaches;
+  logic old_requested;
+  logic raise;
+  logic is_sense;
+  logic is_decode;
+
+  assign is_sense = u_slot_q.kind == SlotSense;
+  assign is_decode = u_slot_q.kind == SlotDecode;
+  assign new_count = hit_any || floor_rise ? target_bumped : floor_bumped;
+  assign new_saturates = hit_any || floor_rise ? target_saturates : floor_saturates;
+  assign new_reaches = hit_any || floor_rise ? target_reaches : floor_reaches;
+  assign old_requested = hit_any && target_requested;
+  assign raise = !old_requested && (is_sense && new_reaches || is_decode && u_score_met_q);
+
+  // Find the first pending way for a walk visit
+  logic walk_found;
+  way_index_t walk_index;
+
+  always_comb begin
+    walk_found = pending != '0;
+    walk_index = '0;
+    for (int w = HealthWays - 1; w >= 0; w--) begin
+      if (pending[w]) begin
+        walk_index = way_index_t'(w);
+      end
+    end
+  end
+
+  // Write the op into the line and form its request
+  line_t u_new_line;
+  refresh_req_t u_request;
+  way_index_t u_way;
+
+  always_comb begin
+    u_new_line = u_line;
+    u_way = target_index;
+    u_request = '{
+        die: u_slot_q.key[KeyW-1-:DieW],
+        block: u_slot_q.key[BlockW-1:0],
+        page_type: u_slot_q.page_type,
+        reason: is_decode ? ReasonRetention : ReasonReadDisturb,
+        count: new_count,
+        score: is_decode ? u_slot_q.score : '0
+    };
+    unique case (u_slot_q.kind)
+      SlotSense, SlotDecode: begin
+        if (floor_rise) begin
+          u_new_line.floor = target_count;
+        end
+        u_new_line.way[target_index].valid = 1'b1;
+        u_new_line.way[target_index].key = u_slot_q.key;
+        u_new_line.way[target_index].count = new_count;
+        u_new_line.way[target_index].requested = old_requested || raise;
+        u_new_line.way[target_index].pending = hit_any && target_pending;
+        if (raise || !hit_any) begin
+          u_new_line.way[target_index].reason = u_request.reason;
+          u_new_line.way[target_index].page_type = u_slot_q.page_type;
+        end
+      end
+      SlotErase: begin
+        if (hit_any) begin
+          u_new_line.way[target_index] = '0;
+        end
+      end
+      default: begin
+        u_way = walk_index;
+        u_request = '{
+            die: u_line.way[walk_index].key[KeyW-1-:DieW],
+            block: u_line.way[walk_index].key[BlockW-1:0],
+            page_type: u_line.way[walk_index].page_type,
+            reason: u_line.way[walk_index].reason,
+            count: u_line.way[walk_index].count,
+            score: '0
+        };
+      end
+    endcase
+  end
+
+  // Commit stage registers
+  logic c_raise_q;
+  logic c_walk_send_q;
+  logic c_lost_q;
+  logic c_erase_drop_q;
+  logic c_floor_rise_q;
+  logic c_saturated_q;
+  logic c_forwarded_q;
+  way_index_t c_way_q;
+  line_t c_line_q;
+  refresh_req_t c_request_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+      c_raise_q <= 1'b0;
+      c_walk_send_q <= 1'b0;
+      c_lost_q <= 1'b0;
+      c_erase_drop_q <= 1'b0;
+      c_floor_rise_q <= 1'b0;
+      c_saturated_q <= 1'b0;
+    end else begin
+      c_valid_q <= u_valid_q;
+      c_raise_q <= u_valid_q && (is_sense || is_decode) && raise;
+      c_walk_send_q <= u_valid_q && u_slot_q.kind == SlotWalk && walk_found;
+      c_lost_q <= u_valid_q && (is_sense || is_decode) && evict && target_pending;
+      c_erase_drop_q <= u_valid_q && u_slot_q.kind == SlotErase && hit_any && target_pending;
+      c_floor_rise_q <= u_valid_q && (is_sense || is_decode) && floor_rise;
+      c_saturated_q <= u_valid_q && is_sense && new_saturates;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_valid_q) begin
+      c_kind_q <= u_slot_q.kind;
+      c_set_q <= u_slot_q.set;
+      c_key_q <= u_slot_q.key;
+      c_strobes_q <= u_slot_q.strobes;
+      c_way_q <= u_way;
+      c_line_q <= u_new_line;
+      c_request_q <= u_request;
+      c_forwarded_q <= u_from_commit_q;
+    end
+  end
+
+  // Commit stage: a raised request goes to the queue when it has room at the
+  // start of the cycle and stays pending in its entry otherwise. A walk visit
+  // sends its entry only into room, so neither ever pushes into a full queue.
+  logic queue_push;
+  logic pend_raised;
+  logic walk_sent;
+
+  assign queue_push  = c_valid_q && (c_raise_q || c_walk_send_q);
+  assign pend_raised = c_valid_q && c_raise_q && !queue_ready;
+  assign walk_sent   = c_valid_q && c_walk_send_q && queue_ready;
+
+  always_comb begin
+    commit_line = c_line_q;
+    if (pend_raised) begin
+      commit_line.way[c_way_q].pending = 1'b1;
+    end
+    if (walk_sent) begin
+      commit_line.way[c_way_q].pending = 1'b0;
+    end
+  end
+
+  // Count the pending requests
+  logic sweep_start;
+  logic pending_drop;
+
+  assign pending_drop = c_valid_q && (c_lost_q || c_erase_drop_q) || walk_sent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_count_q <= '0;
+    end else if (sweep_start) begin
+      pending_count_q <= '0;
+    end else begin
+      pending_count_q <= pending_count_q + pending_count_t'(pend_raised) -
+          pending_count_t'(pending_drop);
+    end
+  end
+
+  // Count lost requests and follow the largest floor
+  logic [HealthLostW-1:0] lost_q;
+  sense_count_t floor_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+      floor_max_q <= '0;
+    end else begin
+      if (sweep_start) begin
+        lost_q <= HealthLostW'(pending_count_q);
+      end else begin
+        lost_q <= HealthLostW'(c_valid_q && c_lost_q);
+      end
+      if (sweep_start) begin
+        floor_max_q <= '0;
+      end else if (c_valid_q && c_floor_rise_q && c_line_q.floor > floor_max_q) begin
+        floor_max_q <= c_line_q.floor;
+      end
+    end
+  end
+
+  assign lost_o = lost_q;
+  assign floor_max_o = floor_max_q;
+
+  // Sweep after reset and after an accepted clear. The first SweepLag cycles
+  // let the ops taken before the pulse commit, then pending requests are
+  // counted lost and one set a cycle is written empty.
+  logic sweep_write;
+  set_t sweep_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q <= 1'b1;
+      sweep_count_q <= '0;
+    end else if (sweep_q) begin
+      sweep_count_q <= sweep_count_q + 1'b1;
+      sweep_q <= sweep_count_q != SweepLast;
+    end else if (clear_i) begin
+      sweep_q <= 1'b1;
+      sweep_count_q <= '0;
+    end
+  end
+
+  assign sweep_busy_o = sweep_q;
+  assign sweep_start = sweep_q && sweep_count_q == SweepStart;
+  assign sweep_write = sweep_q && sweep_count_q >= SweepFirst;
+  assign sweep_set = set_t'(sweep_count_q - SweepFirst);
+
+  // Register every line write, from the sweep or from a commit. Each slot
+  // writes its line back, changed or not, which keeps the forwarding above
+  // the same for every kind of slot.
+  bank_mask_t write_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+      write_idle_q  <= '1;
+    end else begin
+      write_valid_q <= sweep_write || c_valid_q;
+      if (sweep_write) begin
+        write_idle_q <= ~bank_of(sweep_set);
+      end else if (c_valid_q) begin
+        write_idle_q <= ~bank_of(c_set_q);
+      end else begin
+        write_idle_q <= '1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_write) begin
+      write_set_q  <= sweep_set;
+      write_line_q <= '0;
+    end else if (c_valid_q) begin
+      write_set_q  <= c_set_q;
+      write_line_q <= commit_line;
+    end
+    held_line_q <= write_line_q;
+  end
+
+  // Set memory in banks of 128 sets, one row of fakeregfile_128x64 macros
+  // each. The macro clocks arrive late in layout, so every address, data and
+  // enable pin is driven straight from a flop. The enables are kept inverted
+  // in flops that reset to one, because ASAP7 flops with a reset only have a
+  // QN output and the pin can then hang on it without an inverter.
+  bank_mask_t read_enable;
+  bank_mask_t write_enable;
+
+  assign read_enable  = ~read_idle_q;
+  assign write_enable = ~write_idle_q;
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    ks_ram_1r1w #(
+        .WIDTH($bits(line_t)),
+        .DEPTH(BankDepth)
+    ) u_lines (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (write_enable[bank]),
+        .waddr_i(write_set_q[WordW-1:0]),
+        .wdata_i(write_line_q),
+        .re_i   (read_enable[bank]),
+        .raddr_i(read_word_q),
+        .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // Refresh queue
+  logic [QueueCountW-1:0] queue_count;
+
+  ks_fifo #(
+      .WIDTH($bits(refresh_req_t)),
+      .DEPTH(RefreshDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (c_request_q),
+      .out_valid_o(refresh_valid_o),
+      .out_ready_i(refresh_ready_i),
+      .out_data_o (refresh_o),
+      .count_o    (queue_count)
+  );
+
+  // Parameters
+  `KS_ASSERT_INIT(g_sets_check, SETS >= 2 && (1 << SetW) == SETS)
+  `KS_ASSERT_INIT(g_latency_check, OpLatency >= 2 && CommitDelay == 5)
+  `KS_ASSERT_INIT(g_lost_width_check, PendingW <= HealthLostW)
+
+  // Handshakes and outputs
+  `KS_ASSERT(refresh_hold_a, refresh_valid_o && !refresh_ready_i |=> refresh_valid_o && $stable
+                             (refresh_o))
+  `KS_ASSERT_KNOWN(refresh_valid_known_a, refresh_valid_o)
+  `KS_ASSERT_KNOWN(refresh_known_a, refresh_valid_o ? refresh_o : '0)
+  `KS_ASSERT_KNOWN(status_known_a, {sweep_busy_o, floor_max_o, lost_o})
+  `KS_ASSERT_KNOWN(op_valid_known_a, op_valid_i)
+
+  // Op contract: one legal op a cycle, and none from the cycle after a clear
+  // except those of events taken before the pulse
+  `KS_ASSERT(op_kind_a, op_valid_i |-> op_i.kind inside {OpSense, OpDecode, OpErase})
+  `KS_ASSERT(op_outside_sweep_a, op_valid_i && sweep_q |-> 32'(sweep_count_q) < OpLatency - 1)
+  `KS_ASSERT(walk_alone_a, walk_issue |-> !op_valid_i)
+
+  // Requests: queued exactly RaiseLatency - OpLatency cycles after the op,
+  // never into a full queue, and never a raise and a walk send together
+  `KS_ASSERT(commit_latency_a, op_valid_i |-> ##CommitDelay c_valid_q && c_kind_q != SlotWalk)
+  `KS_ASSERT(queue_room_a, queue_push && queue_ready |-> 32'(queue_count) < RefreshDepth)
+  `KS_ASSERT(one_push_a, !(c_raise_q && c_walk_send_q))
+  `KS_ASSERT(raise_kind_a, c_valid_q && c_raise_q |-> c_kind_q inside {SlotSense, SlotDecode})
+
+  // Table state seen by the update stage
+  `KS_ASSERT(hit_one_way_a, u_valid_q |-> $onehot0(hit))
+  `KS_ASSERT(victim_one_way_a, u_valid_q && !hit_any |-> $onehot(victim))
+  for (genvar w = 0; w < HealthWays; w++) begin : g_way_check
+    `KS_ASSERT(pending_requested_a, u_valid_q && pending[w] |-> requested[w])
+    `KS_ASSERT(requested_valid_a, u_valid_q && u_line.way[w].requested |-> valid[w])
+  end
+  `KS_ASSERT(pending_counted_a, u_valid_q && pending != '0 |-> pending_count_q != '0 || pend_raised)
+  `KS_ASSERT(pending_bound_a, 32'(pending_count_q) <= HealthWays * SETS)
+  `KS_ASSERT(pending_no_wrap_a, pending_drop |-> pending_count_q != '0)
+
+  // Sweep: exactly SETS + SweepLag busy cycles, with nothing committed while it writes
+  `KS_ASSERT(sweep_steps_a, sweep_q |=> sweep_count_q == $past(sweep_count_q) + 1'b1 || !sweep_q)
+  `KS_ASSERT(sweep_ends_a, sweep_q && sweep_count_q == SweepLast |=> !sweep_q)
+  `KS_ASSERT(sweep_runs_a, sweep_q && sweep_count_q != SweepLast |=> sweep_q)
+  `KS_ASSERT(sweep_starts_a, !sweep_q && clear_i |=> sweep_q && sweep_count_q == '0)
+  `KS_ASSERT(sweep_alone_a, sweep_q && sweep_count_q >= SweepStart |-> !c_valid_q && !u_valid_q)
+  `KS_ASSERT(lost_one_source_a, !(sweep_start && c_valid_q))
+
+  // Macro pins carry what the pipeline decided in the cycle before
+  `KS_ASSERT(read_bank_a, a_valid |=> read_enable == bank_of($past(a_slot.set)))
+  `KS_ASSERT(read_word_a, a_valid |=> read_word_q == $past(a_slot.set[WordW-1:0]))
+  `KS_ASSERT(read_idle_a, !a_valid |=> read_enable == '0)
+  `KS_ASSERT(write_bank_a, c_valid_q |=> write_enable == bank_of($past(c_set_q)))
+  `KS_ASSERT(write_line_a, c_valid_q |=> write_line_q == $past(commit_line))
+  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set)))
+  `KS_ASSERT(write_idle_a, !sweep_write && !c_valid_q |=> write_enable == '0)
+
+  // Cover points
+  logic forwarded;
+  assign forwarded = l_valid_q && (l_from_commit_q || l_from_write_q || l_from_held_q) ||
+      m_valid_q && m_from_commit_q || u_valid_q && u_from_commit_q;
+
+  `KS_COVER(forwarded_set_c, forwarded && u_valid_q && u_slot_q.kind != SlotWalk)
+  `KS_COVER(back_to_back_c, c_valid_q && c_forwarded_q && c_kind_q == SlotSense)
+  `KS_COVER(floor_rise_c, c_valid_q && c_floor_rise_q)
+  `KS_COVER(walk_send_c, walk_sent)
+  `KS_COVER(lost_c, lost_o != '0)
+  `KS_COVER(saturated_count_c, c_valid_q && c_saturated_q)
+  `KS_COVER(pending_raise_c, pend_raised)
+
+`ifndef KS_ASSERT_OFF
+  // Keep a copy of every committed line, the lines as they stand once the
+  // writes in flight land. The checks below compare the pipeline with it.
+  line_t shadow_q[SETS];
+  logic shadow_ready_q;
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_write) begin
+      shadow_q[sweep_set] <= '0;
+    end else if (c_valid_q) begin
+      shadow_q[c_set_q] <= commit_line;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_ready_q <= 1'b0;
+    end else if (sweep_q && sweep_count_q == SweepLast) begin
+      shadow_ready_q <= 1'b1;
+    end
+  end
+
+  function automatic pending_count_t pending_in(entry_t [HealthWays-1:0] ways);
+    pending_count_t count;
+    count = '0;
+    for (int unsigned w = 0; w < HealthWays; w++) begin
+      count = count + pending_count_t'(ways[w].pending);
+    end
+    return count;
+  endfunction
+
+  // Count the pending bits of the committed lines
+  pending_count_t pending_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_seen_q <= '0;
+    end else if (sweep_start) begin
+      pending_seen_q <= '0;
+    end else if (c_valid_q) begin
+      pending_seen_q <= pending_seen_q + pending_in(commit_line.way) -
+          pending_in(shadow_q[c_set_q].way);
+    end
+  end
+
+  // Count requests raised, sent, lost and dropped by an erase
+  localparam int unsigned GhostW = 16;
+  typedef logic [GhostW-1:0] ghost_t;
+
+  ghost_t raised_q;
+  ghost_t sent_q;
+  ghost_t lost_total_q;
+  ghost_t erased_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raised_q <= '0;
+      sent_q <= '0;
+      lost_total_q <= '0;
+      erased_q <= '0;
+    end else begin
+      raised_q <= raised_q + ghost_t'(c_valid_q && c_raise_q);
+      sent_q <= sent_q + ghost_t'(refresh_valid_o && refresh_ready_i);
+      lost_total_q <= lost_total_q + ghost_t'(lost_o);
+      erased_q <= erased_q + ghost_t'(c_valid_q && c_erase_drop_q);
+    end
+  end
+
+  // Follow one block. The proof picks it freely, and simulation follows the
+  // block of the first sense op after reset.
+  key_t track_pick;
+  key_t track_key_q;
+  logic track_set_q;
+  sense_count_t senses_q;
+
+`ifdef FORMAL
+  ks_formal_free #(.WIDTH(KeyW)) u_track_pick (.value_o(track_pick));
+`else
+  assign track_pick = {op_i.die, op_i.block};
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_set_q <= 1'b0;
+    end else if (!track_set_q) begin
+`ifdef FORMAL
+      track_set_q <= 1'b1;
+`else
+      track_set_q <= op_valid_i && op_i.kind == OpSense;
+`endif
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!track_set_q) begin
+      track_key_q <= track_pick;
+    end
+  end
+
+  // Count the senses of the followed block since its last erase op, clear or reset
+  logic [SenseCountW:0] senses_bumped;
+  assign senses_bumped = add_strobes(senses_q, c_strobes_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      senses_q <= '0;
+    end else if (sweep_start) begin
+      senses_q <= '0;
+    end else if (c_valid_q && track_set_q && c_key_q == track_key_q) begin
+      if (c_kind_q == SlotErase) begin
+        senses_q <= '0;
+      end else begin
+        senses_q <= saturate(senses_bumped);
+      end
+    end
+  end
+
+  // Look the followed block up in its committed line
+  line_t track_line;
+  logic track_found;
+  sense_count_t track_count;
+
+  always_comb begin
+    track_line  = shadow_q[fold_key(track_key_q)];
+    track_found = 1'b0;
+    track_count = track_line.floor;
+    for (int unsigned w = 0; w < HealthWays; w++) begin
+      if (track_line.way[w].valid && track_line.way[w].key == track_key_q) begin
+        track_found = 1'b1;
+        track_count = track_line.way[w].count;
+      end
+    end
+  end
+
+  line_t expected_line;
+  assign expected_line = c_valid_q && c_set_q == u_slot_q.set ? commit_line :
+      shadow_q[u_slot_q.set];
+
+  // Check that the update stage sees every earlier op, whatever the sets
+  `KS_PROVE(forward_used_a, !(u_valid_q && shadow_ready_q) || u_line == expected_line)
+
+  // Check that the pending counter holds the pending entries
+  `KS_PROVE(pending_exact_a, pending_count_q == pending_seen_q)
+
+  // Check that every raised request is sent once, waits in the queue, is
+  // pending, is counted lost or was dropped by an erase of its entry
+  `KS_PROVE(
+      requests_kept_a,
+      raised_q == sent_q + ghost_t'(queue_count) + ghost_t'(pending_count_q) + lost_total_q + ghost_t'(lost_o) + erased_q)
+
+  // Check that the followed block's count, or its set's floor when it is
+  // out of the table, is never below its senses
+  `KS_PROVE(count_bound_a, !(shadow_ready_q && track_set_q) || track_count >= senses_q)
+  `KS_COVER(track_out_c, shadow_ready_q && track_set_q && !track_found && senses_q != '0)
+`endif
+
+endmodule
