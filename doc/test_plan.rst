@@ -326,6 +326,9 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/tracker``
      - ``basic``, ``lru``, ``same_set``, ``pipeline``, ``split``, ``enable``, ``clear``, ``backpressure``, ``reset``, ``init``, ``random``, ``credit_grant``
      - Answers against a reference of each set with its own LRU order, back-to-back operations on one set, the row split, enable, the clear sweep with traffic during it. No answer may come sooner after its lookup than the specification's answer latency, and ``pipeline`` takes 200 lookups at one a cycle without backpressure and fails unless every answer comes with exactly that latency. ``credit_grant`` holds four answers with lookups still offered and checks that the grant is with the update port, so an update is taken in the first cycle it is offered. A test named in ``dv/tracker/known_failing.txt`` is reported apart, as in the top-level run script, and the list is empty
+   * - ``dv/health`` (1,024 and 256 sets)
+     - The tests of `Health monitor testbench`_
+     - Every refresh request, the sweep, the lost count and the largest floor against the reference model ``ks_ref_health``, as described there
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
@@ -341,6 +344,103 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/enc`` (both sizes)
      - ``ref_enc``, then ``random``, ``read_errors``, ``backpressure``, ``desc_error``, ``reset``, ``boundary``, ``reload``, ``mixed``, ``stream``, ``slow_ports``, ``enable``, and ``throughput`` and ``throughput2`` on the enterprise size
      - ``ref_enc`` encodes the data part of every generated codeword of the encodable profiles again with the reference encoder, bit for bit, and checks the parity structure of each profile against the generator's table. The tests drive ``ks_enc`` alone between models of the profile unit (acquire answer one cycle after the handshake, release, column map beats with stalls, invalidate pulses), an AXI read slave with R latency up to 200 cycles and SLVERR or DECERR on chosen or random beats, and sinks with random backpressure. Every plane is checked bit for bit against the reference encoder and for H x = 0, with its request fields, the request after the codeword's last R beat and no later than the first plane beat, and requests, planes and completions in descriptor order. Completions carry the expected status and CRC, error log entries their cause or first ``rresp``, and a DESC_ERROR or READ_ERROR job sends neither request nor beat. Each AR burst has the fixed fields, at most 16 beats and no 4 KiB crossing, and the bursts cover exactly the data part. Every profile use is acquired once and released once after the job's last beat, and no acquire is made for causes 2 and 3. ``boundary`` runs data parts that end on a beat boundary, are empty or put the CRC across a beat, each followed by more jobs and an OPEN of its profile. ``reload`` reloads a profile between jobs, twice with the generation back at its old value, and ``random`` reloads idle profiles while jobs run. ``stream`` runs every port at full rate with a read latency of 1 to 4 cycles, and ``slow_ports`` stalls the profile unit's ports and both read channels against fast sinks. ``enable`` checks that no descriptor is taken while ``enable_i`` is low, except in its first low cycle, in which a ready registered from it may still be high, as in the read path's intake, and that jobs in flight still finish. ``reset`` resets the unit 12 times while it reads, sends or holds completions, and offers a descriptor from the last reset cycle on. ``throughput`` and ``throughput2`` send 24 codewords of a Z = 256, ``kb`` = 140 profile, or of two such profiles in turn, at a read latency of 200 cycles without backpressure, and fail above 211 cycles per codeword after the first four. The testbench counts five events at the ports and fails the test meant to reach each when it does not: a column that straddles two beats and a payload column of degree above 4 (``random``), a codeword dropped on a read error (``read_errors``), a codeword fully read while the one before is still being sent, which holds both slots, and a request held by backpressure (``backpressure``). A test named in ``dv/enc/known_failing.txt`` is reported apart
+
+Health monitor testbench
+------------------------
+
+``dv/health`` drives ``ks_health`` alone, built with 1,024 sets (enterprise)
+and with 256 sets (client). ``dv/health/run.sh BUILD_DIR [TEST...]`` builds
+both and runs every test on each with its own seed, writing
+``TEST_ent.dat`` and ``TEST_cli.dat`` to the ``cov`` folder. The four source
+models push only in a cycle in which their ready is high, as the read path
+and the register file do. The refresh sink stalls at random or is held low
+for a whole phase.
+
+In every cycle the testbench hands the settings, ``wl_bits_i``, the pushes,
+the clear pulse and the refresh handshake to the reference model
+``ks_ref_health`` (``dv/ref/ks_ref_health_pkg.sv``). It holds the event FIFOs,
+the arbiter, the drop rules, the copy of W, the score, the table with its
+floors, the refresh queue with its timing, the pending requests and the sweep
+as `Media health monitor` in the specification states them, and the checks
+below are made against it.
+
+- Every refresh request at its handshake. A request queued directly must
+  match the model exactly, in queue order and no earlier than the cycle after
+  it was queued. A request sent by the walk may come in any order, with the
+  reason and page type of the request kept pending, a score of 0, and a count
+  between the entry's count in the first cycle in which the queue had room
+  and its count at the handshake.
+- ``status_o.sweep_busy`` in every cycle, reset included.
+- The sum of ``lost_o`` and ``status_o.floor_max`` once no event has been
+  taken for 16 cycles and no sweep runs, because the specification gives no
+  cycle for either. A loss counted in the last 15 cycles before a reset, or
+  at a clear whose sweep a reset cuts short, may go unreported.
+- Every ready is low in reset and falls only in the cycle after a push.
+  ``refresh_valid_o`` is low in reset, and ``refresh_o`` holds while it waits.
+  No control output is unknown out of reset.
+- At the end of a test, every raised request has been sent or counted lost,
+  and every stored count, and every floor of a set for a block outside the
+  table, is at least the block's senses since its last erase, clear or reset.
+
+The ports do not show when the walk takes a pending request. The model keeps
+such a request in its entry until it is seen at the port, and it counts every
+decision that would have gone the other way had the walk already taken it (a
+victim in a set that holds one, or a queue place while the queue could be
+full of them). A test fails when that count is not zero. The random tests keep
+it at zero, because the testbench holds the refresh port while a request could
+be kept pending with events still on their way, and sends no new event until
+every pending request has arrived. In ``walk_traffic`` the walk runs beside
+traffic that stays out of the sets holding pending requests.
+
+Where the specification is silent, the model counts a request lost when its
+entry is evicted before the request reaches the queue and the queue is full
+in that cycle (``c + 8``). A request whose entry is erased in that time is
+dropped without a count, as a pending request is.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``basic``
+     - Three requests with fields worked out by hand: a READ_DISTURB at 21 strobes against a threshold of 20, a RETENTION of score 191 (step weight 128, 100 corrected bits, 20 iterations, largest negative offset 7) and a member's UNCORRECTABLE of score 255. Later senses of a requested block raise nothing
+   * - ``hot_sets``
+     - One to three sets with five to ten blocks each, in six phases with their own thresholds and refresh stalls up to 50 %. Events of one set follow each other in consecutive cycles, entries are evicted and floors rise. Fails unless floors rise and both reasons are raised
+   * - ``many_sets``
+     - A pool of three blocks per set and 5 % new blocks, in four phases. Fails below 500 requests
+   * - ``backpressure``
+     - Refresh stalls of 80 to 97 %, so that the queue fills, requests are kept pending and the walk sends them. Fails unless both happen
+   * - ``held_port``
+     - The port is held while 16 requests fill the queue and ten more are kept pending, four of them in one set. A fifth block of that set then evicts one of them and its request is counted lost. The other pending blocks are read again before the port opens, so the walk must send their new counts. Three rounds, the port open or stalling at random. Fails unless 27 requests come from the walk
+   * - ``walk_traffic``
+     - Six requests kept pending in two sets, then sent by the walk while senses and decodes of other sets go on, in three rounds. Fails unless all 18 come from the walk
+   * - ``queue_timing``
+     - A request raised with the queue full and one handshake 1 to 9 cycles after its event is taken. It must be queued directly for 1 to 7 cycles and kept pending for 8 and 9
+   * - ``pending_window``
+     - Four entries of one set with counts 4, 6, 7 and 8. The count-4 entry raises a request, and a fifth block of the set misses 1, 2, 4, 7, 8 or 9 cycles after the raise, with the queue empty and with it full. Until the queue decision the raising entry counts as not pending
+   * - ``settings``
+     - Each step weight alone at 255, each term weight alone with its field at 0, at the end of a shift and at its largest value, 60 random weight sets with the retention threshold on the score and one above it, read-disturb thresholds of 0, 1, 37 and 0xFFFFF, retention thresholds of 0 and 0xFFFF, ``ENABLE`` clear under traffic, and every field changed every few cycles under traffic
+   * - ``saturation``
+     - One block read with 149,800 senses of seven strobes raises one READ_DISTURB at 0xFFFFF with the threshold at 0xFFFFF. It is then evicted by a fifth block while the other three ways are pending, so the set floor and ``status_o.floor_max`` read 0xFFFFF and the new entry starts there. Scores past 16 bits, a sum of exactly 0xFFFF and one of 0xFFFE against a threshold of 0xFFFF
+   * - ``erase``
+     - An erase that hits (the block raises again), one that misses, one while disabled, one during the sweep, an erase and a sense of one block pushed in the same cycle (the erase goes first, so the sense raises nothing), an erase of a pending entry (dropped and not counted lost), and erase-heavy traffic on hot sets
+   * - ``clear``
+     - Clears during traffic with the port held: requests of earlier events still arrive, pending ones are counted lost and events during the sweep are dropped. A second clear during the sweep is ignored, with ``wl_bits_i`` changed before it, and the next clear loads the new copy of W
+   * - ``split``
+     - ``wl_bits_i`` changed in mid-traffic through values from 0 to 23. Blocks follow the copy until the next clear
+   * - ``back_to_back``
+     - One sense a cycle for 3,008 senses of one block and for 3,000 senses of twelve blocks of one set, with ``sense_ready_o`` required high throughout. Senses and decodes of one block from two sources at once must take one event a cycle. Prints the cycles from queueing to handshake
+   * - ``arbiter``
+     - All four sources on one block and a second block of its set, with erases rearming RETENTION requests at a threshold of 0, so each decode shows the count that the order of the arbiter gives
+   * - ``reset``
+     - Eight resets of one to four cycles in mid-traffic, some with the port held or during a clear's sweep, with the sources offering through the reset into the first cycle after it. New events after the sweep must count from zero. Prints how often each ready was high in the first cycle after reset
+   * - ``init``
+     - 300 blocks, at most four a set, counted to 35 before a reset from random initial state. One sense of each afterwards, with a threshold of 0, must raise READ_DISTURB with a count of 1
+   * - ``random``
+     - Twelve phases with random pools, thresholds and stalls, each with a clear, an ``ENABLE`` toggle, a reset or a ``wl_bits_i`` change during traffic
+
+A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
+``TEST_cli``) is reported apart, with its reason.
 
 Coverage
 --------
@@ -797,6 +897,26 @@ last column names some of them.
      - Encoder
      - The last parity column ends past a beat boundary, so its carry leaves as a beat of its own
      - Encoder datapath ``generated``
+   * - ``ks_health_table.forwarded_set_c``
+     - Health monitor
+     - An event takes the set of an earlier event that is still being updated
+     - Health unit ``saturation``, ``hot_sets``, ``arbiter``
+   * - ``ks_health_table.floor_rise_c``
+     - Health monitor
+     - An eviction raises the floor of its set
+     - Health unit ``hot_sets``, ``many_sets``, ``back_to_back``
+   * - ``ks_health_table.walk_send_c``
+     - Health monitor
+     - The walk queues a pending request
+     - Health unit ``held_port``, ``backpressure``, ``random``
+   * - ``ks_health_table.lost_c``
+     - Health monitor
+     - A pending request is lost with its evicted entry or at a clear
+     - Health unit ``backpressure``, ``random``, ``reset``, ``held_port``
+   * - ``ks_health_table.saturated_count_c``
+     - Health monitor
+     - A sense count saturates at 0xFFFFF
+     - Health unit ``saturation``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:

@@ -25,6 +25,7 @@ suites=(
   "enc_core:1:JOBS=1 dv/enc/run_core.sh $build/enc_core"
   "regs_header:1:dv/regs/run.sh $build/regs"
   "tracker:1:JOBS=1 dv/tracker/run.sh $build/tracker"
+  "health:1:JOBS=1 dv/health/run.sh $build/health"
   "recovery:1:JOBS=1 dv/recovery/run.sh $build/recovery"
 )
 

@@ -8,8 +8,8 @@ jobs=${JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=(basic hot_sets many_sets backpressure held_port walk_traffic settings saturation erase
-  clear split back_to_back arbiter reset init random)
+tests=(basic hot_sets many_sets backpressure held_port walk_traffic queue_timing pending_window
+  settings saturation erase clear split back_to_back arbiter reset init random)
 known_list=dv/health/known_failing.txt
 if [[ $# -gt 0 ]]; then
   tests=("$@")

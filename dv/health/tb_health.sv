@@ -169,7 +169,9 @@ module tb_health #(
   endfunction
 
   function automatic logic [StrobeW-1:0] random_strobes();
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: return 3'd1;
       1: return 3'd3;
       default: return 3'd7;
@@ -190,7 +192,9 @@ module tb_health #(
     ev.die = key.die;
     ev.row = row_of(key.block);
     ev.page_type = page_t'($urandom);
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: ev.status = StatusOk;
       1: ev.status = StatusUncorrectable;
       default: ev.status = StatusWriteError;
@@ -354,13 +358,21 @@ module tb_health #(
     if (!rst_n) begin
       if (sense_ready !== 1'b0 || hdec_ready !== 1'b0 || mdec_ready !== 1'b0 ||
           erase_ready !== 1'b0) begin
-        tb_fail($sformatf("ready high in reset: sense %b hdec %b mdec %b erase %b", sense_ready,
-                          hdec_ready, mdec_ready, erase_ready));
+        tb_fail($sformatf(
+                "ready high in reset: sense %b hdec %b mdec %b erase %b",
+                sense_ready,
+                hdec_ready,
+                mdec_ready,
+                erase_ready
+                ));
       end
       if (refresh_valid !== 1'b0) tb_fail("refresh_valid_o high in reset");
       if (status.sweep_busy !== 1'b1 || status.floor_max !== '0) begin
-        tb_fail($sformatf("status in reset: sweep %b floor %0d, expected 1 and 0",
-                          status.sweep_busy, status.floor_max));
+        tb_fail($sformatf(
+                "status in reset: sweep %b floor %0d, expected 1 and 0",
+                status.sweep_busy,
+                status.floor_max
+                ));
       end
       foreach (prev_ready[i]) begin
         prev_ready[i] = 1'b0;
@@ -389,6 +401,12 @@ module tb_health #(
       check_source(SourceErase, "erase", erase_ready, erase_valid);
       first_after_reset = 1'b0;
       if (sense_ready !== 1'b1) sense_ready_low++;
+      if (trace && cycle % 500 == 0) begin
+        $display("[%0d] ready %b%b%b%b, %0d events waiting, model FIFOs %0d %0d %0d %0d", cycle,
+                 sense_ready, hdec_ready, mdec_ready, erase_ready, backlog(), model.fifo_level(
+                 SourceSense), model.fifo_level(SourceHost), model.fifo_level(SourceMember),
+                 model.fifo_level(SourceErase));
+      end
       model.set_cfg(cfg);
       model.set_wl_bits(wl_bits);
       if (sense_valid && sense_ready) model.push_sense(sense);
@@ -428,8 +446,8 @@ module tb_health #(
           quiet_checked = 1'b1;
           check_lost(1'b0);
           if (status.floor_max !== model.floor_max()) begin
-            tb_fail($sformatf("status floor %0d, expected %0d", status.floor_max,
-                              model.floor_max()));
+            tb_fail($sformatf("status floor %0d, expected %0d", status.floor_max, model.floor_max()
+                    ));
           end
         end
       end else begin
@@ -440,8 +458,8 @@ module tb_health #(
   end
 
   function automatic void check_lost(bit exact);
-    longint unsigned low = model.lost();
-    longint unsigned high = exact ? low : low + model.lost_unsure();
+    longint unsigned low = model.lost() - model.lost_cut();
+    longint unsigned high = exact ? model.lost() : model.lost() + model.lost_unsure();
     if (dut_lost < low || dut_lost > high) begin
       tb_fail($sformatf("lost_o counted %0d requests, expected %0d to %0d", dut_lost, low, high));
     end
@@ -470,8 +488,8 @@ module tb_health #(
       @(negedge clk);
       waited++;
       if (waited == 4 * SweepCycles + 2000) begin
-        tb_fail($sformatf("%0d pending requests not sent after %0d cycles", model.pending_total(),
-                          waited));
+        tb_fail($sformatf(
+                "%0d pending requests not sent after %0d cycles", model.pending_total(), waited));
         guard = 1'b0;
       end
     end
@@ -507,6 +525,10 @@ module tb_health #(
   // Send everything, wait for every request to arrive, then check the counts
   task automatic drain(int unsigned limit);
     int unsigned waited = 0;
+
+    // Let every event reach the table before a held port opens, so that the
+    // walk does not run beside them
+    if (hold_refresh) settle_events(limit);
     hold_refresh = 1'b0;
     while (backlog() > 0 || any_valid() || !model.idle() ||
            model.outstanding() > model.maybe_count() || model.sweep_busy()) begin
@@ -546,15 +568,46 @@ module tb_health #(
     u_reset.release_now();
   endtask
 
+  // Directed timing. Each push is placed in the cycle whose model index is
+  // given, and the arbiter takes it in the next cycle when nothing else waits.
+  task automatic at_cycle(longint unsigned index);
+    do begin
+      @(posedge clk);
+      #1;
+    end while (model.now < index);
+    if (model.now != index) tb_fail($sformatf("cycle %0d missed, now %0d", index, model.now));
+  endtask
+
+  task automatic open_refresh_in(longint unsigned index);
+    at_cycle(index);
+    stall = 0;
+    hold_refresh = 1'b0;
+    @(posedge clk);
+    #1;
+    hold_refresh = 1'b1;
+  endtask
+
+  // Hold the port and fill the queue with sixteen RETENTION requests
+  task automatic fill_queue();
+    health_cfg_t value = cfg;
+    hold_refresh = 1'b1;
+    value.ret_thresh = '0;
+    set_cfg(value);
+    while (model.queue_held() + model.raises_in_flight() < RefreshDepth) begin
+      send_decode(decode_of(random_block()), 1'b0);
+      settle_events(500);
+    end
+  endtask
+
   // Random traffic over the pool
   task automatic traffic(int unsigned events, int unsigned sense_pct, int unsigned decode_pct,
                          int unsigned erase_pct, int unsigned fresh_pct);
     for (int unsigned i = 0; i < events; i++) begin
-      block_key_t key;
+      block_key_t  key;
       int unsigned pick = $urandom_range(99);
       feed_wait();
       if (pool.size() == 0 || chance(fresh_pct)) key = random_block();
-      else key = pool[$urandom_range(pool.size() - 1)];
+      else key = pool[$urandom_range(pool.size()-1)];
       if (pick < sense_pct) send_sense(key, random_strobes());
       else if (pick < sense_pct + decode_pct) send_decode(decode_of(key), chance(30));
       else if (pick < sense_pct + decode_pct + erase_pct) send_erase(key);
@@ -587,11 +640,9 @@ module tb_health #(
     string why;
     $display("events taken: %0d sense, %0d host decode, %0d member decode, %0d erase, %0d dropped",
              model.taken_count[SourceSense], model.taken_count[SourceHost],
-             model.taken_count[SourceMember], model.taken_count[SourceErase],
-             model.dropped_count);
+             model.taken_count[SourceMember], model.taken_count[SourceErase], model.dropped_count);
     $display("raised %0d READ_DISTURB, %0d RETENTION, %0d kept pending, %0d sent by the walk",
-             model.raised_count[0], model.raised_count[1], model.pended_count,
-             model.walked_count);
+             model.raised_count[0], model.raised_count[1], model.pended_count, model.walked_count);
     $display("pushes: %0d sense, %0d hdec, %0d mdec, %0d erase", pushes[0], pushes[1], pushes[2],
              pushes[3]);
     $display("evicted %0d (%0d pending), %0d floor rises, %0d saturated counts, %0d lost",
@@ -600,8 +651,8 @@ module tb_health #(
     if (model.guesses() > 0) begin
       foreach (model.guesses_seen[i]) $display("  guess %s", model.guesses_seen[i]);
     end
-    tb_check(model.guesses() == 0, $sformatf("model exact throughout, %0d guesses",
-                                             model.guesses()));
+    tb_check(model.guesses() == 0, $sformatf("model exact throughout, %0d guesses", model.guesses()
+             ));
     tb_check(model.check_bound(why), $sformatf("stored counts bound the senses %s", why));
     tb_finish(test_name);
   endfunction
@@ -650,13 +701,20 @@ module tb_health #(
     for (int i = 0; i < 4; i++) send_sense(c, 3'd7);
     drain(500);
 
-    tb_check(seen.size() == want.size(), $sformatf("%0d requests, expected %0d", seen.size(),
-                                                   want.size()));
+    tb_check(seen.size() == want.size(), $sformatf(
+             "%0d requests, expected %0d", seen.size(), want.size()));
     foreach (want[i]) begin
       if (i < seen.size()) begin
-        tb_check(seen[i] === want[i], $sformatf("request %0d: %s, expected %s", i,
-                                                model.request_text(seen[i]),
-                                                model.request_text(want[i])));
+        tb_check(seen[i] === want[i], $sformatf(
+                 "request %0d: %s, expected %s",
+                 i,
+                 model.request_text(
+                     seen[i]
+                 ),
+                 model.request_text(
+                     want[i]
+                 )
+                 ));
       end
     end
   endtask
@@ -673,7 +731,7 @@ module tb_health #(
       mdec_gap = $urandom_range(80);
       erase_gap = $urandom_range(30);
       traffic(2500, 65, 25, 4, 0);
-      drain(200000);
+      drain(20 * SETS + 30000);
       $display("[%0d] phase %0d: floor %0d, %0d evictions, %0d requests", cycle, phase,
                model.floor_max(), model.evicted_count, requests_seen);
     end
@@ -693,7 +751,7 @@ module tb_health #(
       mdec_gap = $urandom_range(60);
       erase_gap = $urandom_range(40);
       traffic(5000, 70, 22, 4, 5);
-      drain(200000);
+      drain(20 * SETS + 30000);
       $display("[%0d] phase %0d: %0d requests, %0d evictions", cycle, phase, requests_seen,
                model.evicted_count);
     end
@@ -714,13 +772,15 @@ module tb_health #(
       mdec_gap = $urandom_range(60);
       erase_gap = $urandom_range(50);
       traffic(2000, 60, 30, 6, 2);
-      drain(400000);
+      drain(20 * SETS + 40000);
       $display("[%0d] phase %0d: %0d requests, %0d kept pending, %0d sent by the walk", cycle,
                phase, requests_seen, model.pended_count, model.walked_count);
     end
     tb_check(model.pended_count > 0 && model.walked_count > 0, $sformatf(
-             "requests kept pending (%0d) and sent by the walk (%0d)", model.pended_count,
-             model.walked_count));
+             "requests kept pending (%0d) and sent by the walk (%0d)",
+             model.pended_count,
+             model.walked_count
+             ));
     $display("refresh port held by the guard in %0d cycles", guard_hold_cycles);
   endtask
 
@@ -739,7 +799,8 @@ module tb_health #(
         send_decode(decode_of(random_block()), chance(30));
       end
       settle_events(500);
-      tb_check(model.queue_held() == RefreshDepth, $sformatf("queue holds %0d", model.queue_held()));
+      tb_check(model.queue_held() == RefreshDepth, $sformatf("queue holds %0d", model.queue_held()
+               ));
 
       // Further requests are kept pending, some of them counted on while they wait
       others.delete();
@@ -755,8 +816,8 @@ module tb_health #(
       settle_events(500);
       for (int i = 0; i < 6; i++) send_sense(others[i], random_strobes());
       settle_events(500);
-      tb_check(model.pending_total() == 10, $sformatf("%0d requests pending, expected 10",
-                                                      model.pending_total()));
+      tb_check(model.pending_total() == 10, $sformatf(
+               "%0d requests pending, expected 10", model.pending_total()));
 
       // A fifth block of the set finds every way pending and evicts one
       lost_before = model.lost();
@@ -773,8 +834,8 @@ module tb_health #(
       drain(20 * SETS + 5000);
       set = set_of(random_block());
     end
-    tb_check(model.walked_count >= 27, $sformatf("%0d requests sent by the walk",
-                                                 model.walked_count));
+    tb_check(model.walked_count >= 27, $sformatf("%0d requests sent by the walk", model.walked_count
+             ));
   endtask
 
   // Pending requests sent by the walk while events of other sets go on
@@ -803,14 +864,14 @@ module tb_health #(
       hold_refresh = 1'b0;
       while (model.queue_held() > 4) @(negedge clk);
       sense_gap = $urandom_range(10, 60);
-      hdec_gap = $urandom_range(30, 80);
-      mdec_gap = 90;
+      hdec_gap  = $urandom_range(30, 80);
+      mdec_gap  = 90;
       erase_gap = 50;
       traffic(3000, 75, 20, 5, 0);
       drain(20 * SETS + 20000);
     end
-    tb_check(model.walked_count == 18, $sformatf("18 requests sent by the walk, saw %0d",
-                                                 model.walked_count));
+    tb_check(model.walked_count == 18, $sformatf(
+             "18 requests sent by the walk, saw %0d", model.walked_count));
   endtask
 
   // Every settings field on its own, then all of them changing under traffic
@@ -901,8 +962,8 @@ module tb_health #(
     pool_random(32);
     traffic(200, 50, 50, 0, 0);
     settle_events(2000);
-    tb_check(model.dropped_count >= 200, $sformatf("%0d events dropped while disabled",
-                                                   model.dropped_count));
+    tb_check(model.dropped_count >= 200, $sformatf(
+             "%0d events dropped while disabled", model.dropped_count));
     set_enable(1'b1);
     drain(5000);
 
@@ -926,9 +987,9 @@ module tb_health #(
         end
       join
     end
-    drain(100000);
-    tb_check(model.raised_count[1] >= 200, $sformatf("%0d RETENTION requests",
-                                                     model.raised_count[1]));
+    drain(20 * SETS + 30000);
+    tb_check(model.raised_count[1] >= 200, $sformatf("%0d RETENTION requests", model.raised_count[1]
+             ));
   endtask
 
   // Saturation of the count, of the floor through eviction, and of the score
@@ -967,8 +1028,8 @@ module tb_health #(
     send_sense(hot[4], 3'd1);
     send_sense(hot[4], 3'd7);
     settle_events(500);
-    tb_check(model.floor_max() == sense_count_t'(CountTop), $sformatf(
-             "floor %0d", model.floor_max()));
+    tb_check(model.floor_max() == sense_count_t'(CountTop), $sformatf("floor %0d", model.floor_max()
+             ));
     wait_cycles(40);
     tb_check(status.floor_max == sense_count_t'(CountTop), $sformatf(
              "status floor %0d", status.floor_max));
@@ -993,7 +1054,7 @@ module tb_health #(
     // A sum of exactly 0xFFFF, and one just below it
     value = zero_weights(value);
     value.corr_weight = 8'h40;
-    value.ret_thresh  = 16'hFFFF;
+    value.ret_thresh = 16'hFFFF;
     set_cfg(value);
     ev = decode_of(random_block());
     ev.corrected = 16'hFFFF;
@@ -1007,9 +1068,9 @@ module tb_health #(
 
   // Erase: hit, miss, while disabled, during a sweep, and beside a sense
   task automatic test_erase();
-    block_key_t key = random_block();
-    block_key_t other = random_block();
-    block_key_t pend = random_block();
+    block_key_t  key = random_block();
+    block_key_t  other = random_block();
+    block_key_t  pend = random_block();
     int unsigned first;
     set_thresholds(20, 16'hFFFF);
 
@@ -1061,7 +1122,8 @@ module tb_health #(
       send_sense(near, 3'd7);
       send_erase(near);
       drain(500);
-      tb_check(count_seen(near, ReasonReadDisturb) == 0, "sense waiting with its erase counted from zero");
+      tb_check(count_seen(near, ReasonReadDisturb) == 0,
+               "sense waiting with its erase counted from zero");
     end
 
     // Erase of a pending entry, and erase traffic on hot sets
@@ -1084,7 +1146,7 @@ module tb_health #(
       sense_gap = $urandom_range(20);
       erase_gap = $urandom_range(20);
       traffic(2000, 50, 20, 30, 0);
-      drain(100000);
+      drain(20 * SETS + 30000);
     end
     tb_check(model.erase_hit_count > 100 && model.erase_miss_count > 10, $sformatf(
              "%0d erase hits, %0d misses", model.erase_hit_count, model.erase_miss_count));
@@ -1101,7 +1163,7 @@ module tb_health #(
       pool_in_sets(3, 5);
       set_thresholds(15, 300);
       sense_gap = 0;
-      hdec_gap = 20;
+      hdec_gap  = 20;
       traffic(200, 60, 40, 0, 10);
       lost_before = model.lost();
       pulse_clear();
@@ -1122,6 +1184,17 @@ module tb_health #(
       drain(20000);
     end
 
+    // A clear while the sweep runs is ignored, and keeps the W copy of the first
+    set_wl_bits(11);
+    pulse_clear();
+    wait_cycles(20);
+    set_wl_bits(9);
+    pulse_clear();
+    wait_sweep();
+    pool_random(40);
+    traffic(300, 80, 20, 0, 0);
+    drain(20000);
+
     // W copy reloaded at a clear: blocks follow the new split afterwards
     set_wl_bits(12);
     set_thresholds(7, 16'hFFFF);
@@ -1133,7 +1206,8 @@ module tb_health #(
     key = random_block();
     send_sense(key, 3'd7);
     drain(SweepCycles + 1000);
-    tb_check(seen.size() > 0 && seen[seen.size()-1].block == key.block, "block under the new split");
+    tb_check(seen.size() > 0 && seen[seen.size()-1].block == key.block,
+             "block under the new split");
     tb_check(model.lost() > 0, "pending requests counted lost at a clear");
   endtask
 
@@ -1153,7 +1227,7 @@ module tb_health #(
           set_wl_bits(splits[(s+3)%8]);
         end
       join
-      drain(100000);
+      drain(20 * SETS + 30000);
       set_wl_bits(splits[s]);
       pulse_clear();
       wait_sweep();
@@ -1211,8 +1285,8 @@ module tb_health #(
     end
     settle_events(1000);
     $display("[%0d] 3030 events of two sources in %0d cycles", cycle, cycle - start);
-    tb_check(cycle - start <= 3030 + 40, $sformatf("one event a cycle, took %0d cycles",
-                                                    cycle - start));
+    tb_check(cycle - start <= 3030 + 40, $sformatf(
+             "one event a cycle, took %0d cycles", cycle - start));
     drain(5000);
     $display("requests offered %0d to %0d cycles after they were queued", fastest_send,
              slowest_send);
@@ -1227,8 +1301,8 @@ module tb_health #(
     stall = 0;
     for (int phase = 0; phase < 4; phase++) begin
       sense_gap = phase == 0 ? 0 : $urandom_range(40);
-      hdec_gap = phase == 0 ? 0 : $urandom_range(40);
-      mdec_gap = phase == 0 ? 0 : $urandom_range(40);
+      hdec_gap  = phase == 0 ? 0 : $urandom_range(40);
+      mdec_gap  = phase == 0 ? 0 : $urandom_range(40);
       erase_gap = phase == 0 ? 0 : $urandom_range(40);
       for (int i = 0; i < 1500; i++) begin
         while (backlog() >= 12 || model.pending_total() > 0) @(negedge clk);
@@ -1283,8 +1357,22 @@ module tb_health #(
   // Entries written before a reset are gone after it, whatever the RAM held
   task automatic test_init();
     block_key_t keys[$];
+    int unsigned per_set[int unsigned];
+    guard = 1'b1;
     set_thresholds(20'hFFFFF, 16'hFFFF);
-    for (int i = 0; i < 300; i++) keys.push_back(random_block());
+
+    // Distinct blocks, at most four a set, so that no floor rises after the reset
+    while (keys.size() < 300) begin
+      block_key_t key = random_block();
+      int unsigned set = set_of(key);
+      bit known = 1'b0;
+      foreach (keys[i]) if (keys[i] == key) known = 1'b1;
+      if (!per_set.exists(set)) per_set[set] = 0;
+      if (!known && per_set[set] < HealthWays) begin
+        keys.push_back(key);
+        per_set[set]++;
+      end
+    end
     for (int round = 0; round < 5; round++) begin
       foreach (keys[i]) send_sense(keys[i], 3'd7);
     end
@@ -1295,12 +1383,80 @@ module tb_health #(
     seen.delete();
     foreach (keys[i]) send_sense(keys[i], 3'd1);
     drain(20000);
-    tb_check(seen.size() == keys.size(), $sformatf("%0d requests after reset, expected %0d",
-                                                   seen.size(), keys.size()));
+    tb_check(seen.size() == keys.size(), $sformatf(
+             "%0d requests after reset, expected %0d", seen.size(), keys.size()));
     foreach (seen[i]) begin
       if (seen[i].count != 20'd1) begin
         tb_fail($sformatf("count %0d after reset, expected 1", seen[i].count));
         break;
+      end
+    end
+  endtask
+
+  // A request raised in cycle c finds room when a handshake in c + 1 to c + 7
+  // frees a place, and is kept pending when the handshake is in c + 8
+  task automatic test_queue_timing();
+    health_decode_t ev;
+    sense_gap = 0;
+    hdec_gap  = 0;
+    for (int gap = 1; gap <= 9; gap++) begin
+      longint unsigned taken;
+      fill_queue();
+      ev = decode_of(random_block());
+      at_cycle(model.now + 2);
+      send_decode(ev, 1'b0);
+      taken = model.now + 1;
+      open_refresh_in(taken + gap);
+      settle_events(500);
+      $display("[%0d] handshake %0d cycles after the take: %0d queued, %0d pending", cycle, gap,
+               model.queue_held(), model.pending_total());
+      drain(20 * SETS + 2000);
+    end
+    tb_check(model.pended_count == 2, $sformatf(
+             "kept pending at gaps 8 and 9 only, %0d in all", model.pended_count));
+  endtask
+
+  // A miss in the cycles between a raise and its queue decision sees the
+  // raising entry as not pending, whether the queue has room or not
+  task automatic test_pending_window();
+    int unsigned delays[6] = '{1, 2, 4, 7, 8, 9};
+    sense_gap = 0;
+    hdec_gap  = 0;
+    for (int full = 0; full < 2; full++) begin
+      foreach (delays[d]) begin
+        block_key_t ways[5];
+        int unsigned set = set_of(random_block());
+        longint unsigned taken;
+        longint unsigned lost_before = model.lost();
+        int unsigned strobes[4][2] = '{'{3, 1}, '{3, 3}, '{7, 0}, '{7, 1}};
+        foreach (ways[i]) ways[i] = block_in_set(set);
+        pulse_clear();
+        wait_sweep();
+        if (full == 1) fill_queue();
+        set_thresholds(CountTop, 16'hFFFF);
+
+        // Counts 4, 6, 7 and 8 in the four ways
+        for (int i = 0; i < 4; i++) begin
+          foreach (strobes[i][j]) begin
+            if (strobes[i][j] != 0) send_sense(ways[i], StrobeW'(strobes[i][j]));
+          end
+        end
+        settle_events(500);
+
+        // The lowest way raises, and a fifth block misses some cycles later
+        set_thresholds(CountTop, 0);
+        at_cycle(model.now + 2);
+        send_decode(decode_of(ways[0]), 1'b0);
+        taken = model.now + 1;
+        at_cycle(taken + delays[d] - 1);
+        send_sense(ways[4], 3'd1);
+        settle_events(500);
+        wait_cycles(40);
+        $display(
+            "[%0d] %s queue, miss %0d cycles after the raise: floor %0d, %0d lost, status floor %0d",
+            cycle, full ? "full" : "empty", delays[d], model.floor_of(set),
+            model.lost() - lost_before, status.floor_max);
+        drain(20 * SETS + 2000);
       end
     end
   endtask
@@ -1321,7 +1477,9 @@ module tb_health #(
         traffic(1500, 60, 28, 8, 5);
         begin
           wait_cycles($urandom_range(100, 1200));
-          case ($urandom_range(5))
+          case ($urandom_range(
+              5
+          ))
             0: pulse_clear();
             1: begin
               set_enable(1'b0);
@@ -1344,7 +1502,7 @@ module tb_health #(
     int unsigned seed;
     passed = 0;
     failed = 0;
-    cycle = 0;
+    cycle  = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 3000000;
@@ -1410,6 +1568,8 @@ module tb_health #(
       "reset": test_reset();
       "init": test_init();
       "random": test_random();
+      "queue_timing": test_queue_timing();
+      "pending_window": test_pending_window();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain(4 * SweepCycles + 20 * SETS + 50000);

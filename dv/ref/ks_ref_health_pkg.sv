@@ -7,6 +7,7 @@ package ks_ref_health_pkg;
   localparam int unsigned KeyW = DieW + BlockW;
   localparam int unsigned CountTop = (1 << SenseCountW) - 1;
   localparam int unsigned ScoreTop = (1 << HealthScoreW) - 1;
+  localparam int unsigned LossWindow = RaiseLatency + OpLatency + 4;
 
   typedef logic [KeyW-1:0] health_key_t;
   typedef logic [BlockW-1:0] block_t;
@@ -28,9 +29,9 @@ package ks_ref_health_pkg;
 
   typedef struct {
     health_source_e source;
-    health_sense_t sense;
+    health_sense_t  sense;
     health_decode_t decode;
-    health_erase_t erase;
+    health_erase_t  erase;
   } health_event_t;
 
   // A raised request before its queue decision
@@ -54,6 +55,12 @@ package ks_ref_health_pkg;
     bit lost_if_unseen;
   } health_maybe_t;
 
+  // Losses that a reset may cut short before lost_o reports them
+  typedef struct {
+    longint unsigned due;
+    int unsigned count;
+  } health_loss_t;
+
   typedef struct {
     bit valid;
     health_key_t key;
@@ -68,7 +75,7 @@ package ks_ref_health_pkg;
   } health_way_t;
 
   typedef struct {
-    health_way_t way[HealthWays];
+    health_way_t  way[HealthWays];
     sense_count_t floor;
   } health_set_t;
 
@@ -103,6 +110,8 @@ package ks_ref_health_pkg;
     bit head_matched;
     health_maybe_t maybe[$];
     longint unsigned lost_total;
+    longint unsigned lost_slack;
+    health_loss_t recent_losses[$];
     int unsigned guess_total;
     string guesses_seen[$];
     string problems[$];
@@ -128,13 +137,14 @@ package ks_ref_health_pkg;
 
     function new(int unsigned sets);
       this.sets = sets;
-      set_bits = $clog2(sets);
+      set_bits  = $clog2(sets);
       if (sets < 2 || (1 << set_bits) != sets) begin
         $fatal(1, "ks_ref_health: %0d sets is not a power of two of at least 2", sets);
       end
       cfg = '0;
       wl_bits = WlBitsReset;
       lost_total = 0;
+      lost_slack = 0;
       guess_total = 0;
       trace = 1'b0;
       now = 0;
@@ -202,6 +212,9 @@ package ks_ref_health_pkg;
 
     // Reset state, held in every cycle of the reset
     function void reset();
+      foreach (recent_losses[i])
+      if (recent_losses[i].due >= now) lost_slack += recent_losses[i].count;
+      recent_losses.delete();
       foreach (fifo[i]) fifo[i].delete();
       pushed.delete();
       store.delete();
@@ -291,6 +304,14 @@ package ks_ref_health_pkg;
       return sum > ScoreTop ? health_score_t'(ScoreTop) : health_score_t'(sum);
     endfunction
 
+    // Count losses, and remember them for as long as lost_o may still be due
+    function void count_lost(int unsigned count, int unsigned window);
+      lost_total += count;
+      while (recent_losses.size() > 0 && recent_losses[0].due < now)
+      void'(recent_losses.pop_front());
+      recent_losses.push_back('{due: now + window, count: count});
+    endfunction
+
     function void problem(string what);
       problems.push_back($sformatf("model cycle %0d: %s", now, what));
     endfunction
@@ -320,13 +341,14 @@ package ks_ref_health_pkg;
 
     // Take a pending request out of an entry that leaves the table. A request
     // that the walk may already have queued can still arrive at the port.
-    function void drop_pending(health_way_t way, bit count_lost);
+    function void drop_pending(health_way_t way, bit counted, int unsigned lost_window);
       if (!way.pending) return;
       if (way.free) begin
         maybe.push_back('{req: pending_request(way), low: way.low, high: way.count,
-                          lost_if_unseen: count_lost});
-      end else if (count_lost) begin
-        lost_total++;
+                        lost_if_unseen: counted});
+      end else if (counted) begin
+        count_lost(1, lost_window);
+        if (trace) $display("[model %0d] lost pending %s", now, request_text(pending_request(way)));
       end
     endfunction
 
@@ -373,13 +395,23 @@ package ks_ref_health_pkg;
           guess_total++;
           problem_note($sformatf("victim in set %0d depends on the walk", set));
         end
+        if (trace) begin
+          $display("[model %0d] set %0d evict way %0d key 0x%08x count %0d%s, floor %0d", now, set,
+                   way, entry.way[way].key, entry.way[way].count,
+                   entry.way[way].pending ? " pending" : "", entry.floor);
+          foreach (entry.way[w]) begin
+            $display("[model %0d]   way %0d key 0x%08x count %0d requested %b pending %b id %0d",
+                     now, w, entry.way[w].key, entry.way[w].count, entry.way[w].requested,
+                     entry.way[w].pending, entry.way[w].id);
+          end
+        end
         evicted_count++;
         if (entry.way[way].pending) evicted_pending_count++;
         if (entry.way[way].count > entry.floor) begin
           entry.floor = entry.way[way].count;
           floor_rise_count++;
         end
-        drop_pending(entry.way[way], 1'b1);
+        drop_pending(entry.way[way], 1'b1, LossWindow);
         note_gone(entry.way[way], GoneEvicted);
       end
 
@@ -398,8 +430,8 @@ package ks_ref_health_pkg;
       if (guesses_seen.size() < 16) guesses_seen.push_back($sformatf("cycle %0d: %s", now, what));
     endfunction
 
-    function void raise(int unsigned set, int unsigned way, refresh_reason_e reason, page_t page_type,
-                        health_score_t score);
+    function void raise(int unsigned set, int unsigned way, refresh_reason_e reason,
+                        page_t page_type, health_score_t score);
       health_raise_t item;
       store[set].way[way].requested = 1'b1;
       item.req.die = store[set].way[way].key[KeyW-1-:DieW];
@@ -427,16 +459,24 @@ package ks_ref_health_pkg;
       store[set].way[way].count = sense_count_t'(sum);
       if (senses.exists(key)) senses[key] += ev.strobes;
       else senses[key] = ev.strobes;
+      if (trace) begin
+        $display("[model %0d] sense key 0x%08x set %0d way %0d count %0d", now, key, set, way,
+                 store[set].way[way].count);
+      end
       if (store[set].way[way].count >= cfg.rd_thresh && !store[set].way[way].requested) begin
         raise(set, way, ReasonReadDisturb, ev.page_type, '0);
       end
     endfunction
 
     function void apply_decode(health_decode_t ev);
-      health_key_t key = {ev.die, block_of(ev.row)};
-      int unsigned set = set_of_key(key);
-      int unsigned way = entry_of(set, key);
+      health_key_t   key = {ev.die, block_of(ev.row)};
+      int unsigned   set = set_of_key(key);
+      int unsigned   way = entry_of(set, key);
       health_score_t score = score_of(ev, cfg);
+      if (trace) begin
+        $display("[model %0d] decode key 0x%08x set %0d way %0d count %0d score %0d", now, key,
+                 set, way, store[set].way[way].count, score);
+      end
       if (score >= cfg.ret_thresh && !store[set].way[way].requested) begin
         raise(set, way, ReasonRetention, ev.page_type, score);
       end
@@ -453,7 +493,7 @@ package ks_ref_health_pkg;
         return;
       end
       erase_hit_count++;
-      drop_pending(entry.way[way], 1'b0);
+      drop_pending(entry.way[way], 1'b0, LossWindow);
       note_gone(entry.way[way], GoneErased);
       entry.way[way] = empty_way();
       store[set] = entry;
@@ -502,7 +542,9 @@ package ks_ref_health_pkg;
           store[item.set].way[way].low = store[item.set].way[way].count;
           pended_count++;
         end else if (gone.exists(item.entry)) begin
-          if (gone[item.entry] != GoneErased) lost_total++;
+          if (gone[item.entry] == GoneCleared) count_lost(1, sets + SweepLag + LossWindow);
+          else if (gone[item.entry] == GoneEvicted) count_lost(1, LossWindow);
+          if (trace) $display("[model %0d] entry gone (%s)", now, gone[item.entry].name());
         end else begin
           problem($sformatf("raised request of entry %0d has no entry and no fate", item.entry));
         end
@@ -536,7 +578,7 @@ package ks_ref_health_pkg;
       foreach (store[s]) begin
         foreach (store[s].way[w]) begin
           if (store[s].way[w].valid) begin
-            drop_pending(store[s].way[w], 1'b1);
+            drop_pending(store[s].way[w], 1'b1, sets + SweepLag + LossWindow);
             note_gone(store[s].way[w], GoneCleared);
           end
         end
@@ -558,7 +600,7 @@ package ks_ref_health_pkg;
         if (pushed.size() > 0) problem("push taken while the monitor is in reset");
         pushed.delete();
         clear_now = 1'b0;
-        pop_now = 1'b0;
+        pop_now   = 1'b0;
         now++;
         last_take = now;
         return;
@@ -576,7 +618,8 @@ package ks_ref_health_pkg;
         if (taken.source == SourceErase) drop = clear_now || sweep_now;
         else drop = !cfg.enable || clear_now || sweep_now;
         if (trace) begin
-          $display("[model %0d] take %s%s", now, source_name(taken.source), drop ? " (dropped)" : "");
+          $display("[model %0d] take %s%s", now, source_name(taken.source),
+                   drop ? " (dropped)" : "");
         end
         if (drop) begin
           dropped_count++;
@@ -668,8 +711,9 @@ package ks_ref_health_pkg;
         foreach (store[s]) begin
           foreach (store[s].way[w]) begin
             health_way_t way = store[s].way[w];
-            if (way.pending && way.free && same_block(got, pending_request(way)) &&
-                got.count >= way.low && got.count <= way.count) begin
+            if (way.pending && way.free && same_block(
+                    got, pending_request(way)
+                ) && got.count >= way.low && got.count <= way.count) begin
               store[s].way[w].pending = 1'b0;
               store[s].way[w].free = 1'b0;
               walked_count++;
@@ -678,8 +722,9 @@ package ks_ref_health_pkg;
           end
         end
         foreach (maybe[i]) begin
-          if (same_block(got, maybe[i].req) && got.count >= maybe[i].low &&
-              got.count <= maybe[i].high) begin
+          if (same_block(
+                  got, maybe[i].req
+              ) && got.count >= maybe[i].low && got.count <= maybe[i].high) begin
             maybe.delete(i);
             walked_count++;
             return 1'b1;
@@ -751,6 +796,11 @@ package ks_ref_health_pkg;
       return lost_total;
     endfunction
 
+    // Losses counted just before a reset that lost_o may never have reported
+    function longint unsigned lost_cut();
+      return lost_slack;
+    endfunction
+
     // Requests that are lost unless they still arrive at the port
     function int unsigned lost_unsure();
       int unsigned total = 0;
@@ -760,7 +810,7 @@ package ks_ref_health_pkg;
 
     // Count as lost what the walk did not send after all
     function void settle();
-      foreach (maybe[i]) if (maybe[i].lost_if_unseen) lost_total++;
+      foreach (maybe[i]) if (maybe[i].lost_if_unseen) count_lost(1, 0);
       maybe.delete();
     endfunction
 
@@ -806,7 +856,7 @@ package ks_ref_health_pkg;
       return senses.exists(key) ? senses[key] : 0;
     endfunction
 
-    // Every stored count, and every floor for a block outside the store, bounds its senses
+    // Every stored count, and every floor for a block outside the table, bounds its senses
     function bit check_bound(output string why);
       foreach (senses[key]) begin
         health_set_t entry = read_set(set_of_key(key));
