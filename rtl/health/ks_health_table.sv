@@ -775,6 +775,17 @@ module ks_health_table
     `KS_ASSERT(pending_requested_a, u_valid_q && pending[w] |-> requested[w])
     `KS_ASSERT(requested_valid_a, u_valid_q && u_line.way[w].requested |-> valid[w])
   end
+  for (genvar w = 0; w < HealthWays; w++) begin : g_commit_check
+    `KS_ASSERT(commit_requested_a,
+               c_valid_q && commit_line.way[w].requested |-> commit_line.way[w].valid)
+    `KS_ASSERT(commit_pending_a,
+               c_valid_q && commit_line.way[w].pending |-> commit_line.way[w].requested)
+    for (genvar v = w + 1; v < HealthWays; v++) begin : g_pair
+      `KS_ASSERT(commit_keys_a,
+                 c_valid_q && commit_line.way[w].valid && commit_line.way[v].valid
+                 |-> commit_line.way[w].key != commit_line.way[v].key)
+    end
+  end
   `KS_ASSERT(pending_counted_a, u_valid_q && pending != '0 |-> pending_count_q != '0 || pend_raised)
   `KS_ASSERT(pending_bound_a, 32'(pending_count_q) <= HealthWays * SETS)
   `KS_ASSERT(pending_no_wrap_a, pending_drop |-> pending_count_q != '0)
@@ -812,7 +823,12 @@ module ks_health_table
 `ifndef KS_ASSERT_OFF
   // Keep a copy of every committed line, the lines as they stand once the
   // writes in flight land. The checks below compare the pipeline with it.
+  // The proof flow reads no memory inside a property, so it keeps the copy in flops
+`ifdef FORMAL
+  line_t [SETS-1:0] shadow_q;
+`else
   line_t shadow_q[SETS];
+`endif
   logic shadow_ready_q;
 
   always_ff @(posedge clk_i) begin
@@ -920,7 +936,7 @@ module ks_health_table
     end else if (c_valid_q && track_set_q && c_key_q == track_key_q) begin
       if (c_kind_q == SlotErase) begin
         senses_q <= '0;
-      end else begin
+      end else if (c_kind_q == SlotSense) begin
         senses_q <= saturate(senses_bumped);
       end
     end
@@ -943,9 +959,25 @@ module ks_health_table
     end
   end
 
+  // Note the line that a read should return, the committed line of its set
+  // apart from a write landing at the edge of the read
+  line_t read_expected_q;
   line_t expected_line;
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_q) begin
+      read_expected_q <= shadow_q[r_slot_q.set];
+    end
+  end
+
   assign expected_line = c_valid_q && c_set_q == u_slot_q.set ? commit_line :
       shadow_q[u_slot_q.set];
+
+  // Check that the set memory returns the last line written to it. The
+  // proof takes this as given, because it cannot see into the memory.
+  `KS_PROVE(
+      ram_read_a,
+      !(l_valid_q && shadow_ready_q && !l_from_commit_q && !l_from_write_q && !l_from_held_q) || ram_line == read_expected_q)
 
   // Check that the update stage sees every earlier op, whatever the sets
   `KS_PROVE(forward_used_a, !(u_valid_q && shadow_ready_q) || u_line == expected_line)
@@ -963,6 +995,49 @@ module ks_health_table
   // out of the table, is never below its senses
   `KS_PROVE(count_bound_a, !(shadow_ready_q && track_set_q) || track_count >= senses_q)
   `KS_COVER(track_out_c, shadow_ready_q && track_set_q && !track_found && senses_q != '0)
+
+  // Check that nothing enters the pipeline before the sweep after reset
+  // ends, and that a clear meets only the slots taken before it
+  `KS_PROVE(
+      idle_until_ready_a,
+      shadow_ready_q || !(r_valid_q || l_valid_q || m_valid_q || u_valid_q || c_valid_q) && pending_count_q == '0 && pending_seen_q == '0 && sweep_q)
+  `KS_PROVE(read_before_sweep_a, !r_valid_q || !sweep_q || 32'(sweep_count_q) < OpLatency)
+  `KS_PROVE(line_before_sweep_a, !l_valid_q || !sweep_q || 32'(sweep_count_q) < OpLatency + 1)
+  `KS_PROVE(merge_before_sweep_a, !m_valid_q || !sweep_q || 32'(sweep_count_q) < OpLatency + 2)
+  `KS_PROVE(update_before_sweep_a, !u_valid_q || !sweep_q || 32'(sweep_count_q) < OpLatency + 3)
+  `KS_PROVE(commit_before_sweep_a, !c_valid_q || !sweep_q || 32'(sweep_count_q) < OpLatency + 4)
+
+`ifdef FORMAL
+  // Hold every committed line to the rules that a commit keeps, so that the
+  // induction starts from tables the pipeline can reach
+  pending_count_t pending_bits;
+
+  always_comb begin
+    pending_bits = '0;
+    for (int unsigned s = 0; s < SETS; s++) begin
+      pending_bits = pending_bits + pending_in(shadow_q[s].way);
+    end
+  end
+
+  for (genvar s = 0; s < SETS; s++) begin : g_shadow_check
+    for (genvar w = 0; w < HealthWays; w++) begin : g_way
+      `KS_PROVE(requested_valid_a,
+                !shadow_ready_q || !shadow_q[s].way[w].requested || shadow_q[s].way[w].valid)
+      `KS_PROVE(pending_requested_a,
+                !shadow_ready_q || !shadow_q[s].way[w].pending || shadow_q[s].way[w].requested)
+      for (genvar v = w + 1; v < HealthWays; v++) begin : g_pair
+        `KS_PROVE(keys_distinct_a,
+                  !shadow_ready_q || !(shadow_q[s].way[w].valid && shadow_q[s].way[v].valid) ||
+                      shadow_q[s].way[w].key != shadow_q[s].way[v].key)
+      end
+    end
+  end
+
+  // The sweep drops the count before it empties the lines
+  `KS_PROVE(
+      pending_bits_a,
+      !shadow_ready_q || sweep_q && sweep_count_q > SweepStart || pending_seen_q == pending_bits)
+`endif
 `endif
 
 endmodule
