@@ -138,8 +138,8 @@ module ks_health_table
   logic queue_ready;
   line_t commit_line;
 
-  // Hold the thresholds for OpLatency cycles, so each op compares against the
-  // settings of the cycle in which its event was taken
+  // Delay the thresholds by OpLatency cycles. An op must compare against the
+  // settings of the cycle in which its event was taken.
   sense_count_t [OpLatency-1:0] rd_thresh_q;
   health_score_t [OpLatency-1:0] ret_thresh_q;
 
@@ -148,12 +148,12 @@ module ks_health_table
     ret_thresh_q <= {ret_thresh_q[OpLatency-2:0], cfg_i.ret_thresh};
   end
 
-  // Only the thresholds of the settings are used here
+  // Mark the unused settings
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.step_weight, cfg_i.corr_weight, cfg_i.iter_weight,
                         cfg_i.neg_weight, cfg_i.unc_weight};
 
-  // Accept stage: an op, or else a walk visit while requests are pending
+  // Accept an op, or a walk visit in a cycle without one
   set_t  walk_set_q;
   logic  walk_issue;
   slot_t a_slot;
@@ -179,7 +179,7 @@ module ks_health_table
     end
   end
 
-  // Read stage: the banks read the set from the address flops
+  // Register the slot and the read address
   logic r_valid_q;
   slot_t r_slot_q;
   sense_count_t r_rd_thresh_q;
@@ -270,7 +270,7 @@ module ks_health_table
     end
   end
 
-  // Line stage: take the bank's word unless a newer line is in flight
+  // Take the bank's line unless a newer one is in flight
   logic [$bits(line_t)-1:0] bank_rdata[Banks];
   line_t ram_line;
   line_t l_line;
@@ -308,7 +308,7 @@ module ks_health_table
     end
   end
 
-  // Merge stage: only the commit can still be newer than the line
+  // Merge the commit of the op ahead
   line_t m_line;
   assign m_line = m_from_commit_q ? commit_line : m_line_q;
 
@@ -533,7 +533,7 @@ module ks_health_table
     endcase
   end
 
-  // Commit stage registers
+  // Register the update
   logic c_raise_q;
   logic c_walk_send_q;
   logic c_lost_q;
@@ -578,9 +578,9 @@ module ks_health_table
     end
   end
 
-  // Commit stage: a raised request goes to the queue when it has room at the
-  // start of the cycle and stays pending in its entry otherwise. A walk visit
-  // sends its entry only into room, so neither ever pushes into a full queue.
+  // Queue a raised request when the queue has room at the start of the
+  // cycle, and keep it pending in its entry otherwise. A walk visit sends its
+  // entry only into room, and neither pushes into a full queue.
   logic queue_push;
   logic pend_raised;
   logic walk_sent;
@@ -724,7 +724,7 @@ module ks_health_table
     );
   end
 
-  // Refresh queue
+  // Queue the requests
   logic [QueueCountW-1:0] queue_count;
 
   ks_fifo #(
@@ -742,12 +742,12 @@ module ks_health_table
       .count_o    (queue_count)
   );
 
-  // Parameters
+  // Check the parameters
   `KS_ASSERT_INIT(g_sets_check, SETS >= 2 && (1 << SetW) == SETS)
   `KS_ASSERT_INIT(g_latency_check, OpLatency >= 2 && CommitDelay == 5)
   `KS_ASSERT_INIT(g_lost_width_check, PendingW <= HealthLostW)
 
-  // Handshakes and outputs
+  // Check the handshake and the outputs
   `KS_ASSERT(refresh_hold_a, refresh_valid_o && !refresh_ready_i |=> refresh_valid_o && $stable
                              (refresh_o))
   `KS_ASSERT_KNOWN(refresh_valid_known_a, refresh_valid_o)
@@ -755,20 +755,19 @@ module ks_health_table
   `KS_ASSERT_KNOWN(status_known_a, {sweep_busy_o, floor_max_o, lost_o})
   `KS_ASSERT_KNOWN(op_valid_known_a, op_valid_i)
 
-  // Op contract: one legal op a cycle, and none from the cycle after a clear
-  // except those of events taken before the pulse
+  // Check the op contract. After a clear pulse only the ops of events taken
+  // before it arrive.
   `KS_ASSERT(op_kind_a, op_valid_i |-> op_i.kind inside {OpSense, OpDecode, OpErase})
   `KS_ASSERT(op_outside_sweep_a, op_valid_i && sweep_q |-> 32'(sweep_count_q) < OpLatency - 1)
   `KS_ASSERT(walk_alone_a, walk_issue |-> !op_valid_i)
 
-  // Requests: queued exactly RaiseLatency - OpLatency cycles after the op,
-  // never into a full queue, and never a raise and a walk send together
+  // Check the request timing and the queue room
   `KS_ASSERT(commit_latency_a, op_valid_i |-> ##CommitDelay c_valid_q && c_kind_q != SlotWalk)
   `KS_ASSERT(queue_room_a, queue_push && queue_ready |-> 32'(queue_count) < RefreshDepth)
   `KS_ASSERT(one_push_a, !(c_raise_q && c_walk_send_q))
   `KS_ASSERT(raise_kind_a, c_valid_q && c_raise_q |-> c_kind_q inside {SlotSense, SlotDecode})
 
-  // Table state seen by the update stage
+  // Check the lines seen and written
   `KS_ASSERT(hit_one_way_a, u_valid_q |-> $onehot0(hit))
   `KS_ASSERT(victim_one_way_a, u_valid_q && !hit_any |-> $onehot(victim))
   for (genvar w = 0; w < HealthWays; w++) begin : g_way_check
@@ -790,7 +789,7 @@ module ks_health_table
   `KS_ASSERT(pending_bound_a, 32'(pending_count_q) <= HealthWays * SETS)
   `KS_ASSERT(pending_no_wrap_a, pending_drop |-> pending_count_q != '0)
 
-  // Sweep: exactly SETS + SweepLag busy cycles, with nothing committed while it writes
+  // Check the sweep length and that it writes alone
   `KS_ASSERT(sweep_steps_a, sweep_q |=> sweep_count_q == $past(sweep_count_q) + 1'b1 || !sweep_q)
   `KS_ASSERT(sweep_ends_a, sweep_q && sweep_count_q == SweepLast |=> !sweep_q)
   `KS_ASSERT(sweep_runs_a, sweep_q && sweep_count_q != SweepLast |=> sweep_q)
@@ -798,7 +797,7 @@ module ks_health_table
   `KS_ASSERT(sweep_alone_a, sweep_q && sweep_count_q >= SweepStart |-> !c_valid_q && !u_valid_q)
   `KS_ASSERT(lost_one_source_a, !(sweep_start && c_valid_q))
 
-  // Macro pins carry what the pipeline decided in the cycle before
+  // Check that the macro pins carry the decisions of the cycle before
   `KS_ASSERT(read_bank_a, a_valid |=> read_enable == bank_of($past(a_slot.set)))
   `KS_ASSERT(read_word_a, a_valid |=> read_word_q == $past(a_slot.set[WordW-1:0]))
   `KS_ASSERT(read_idle_a, !a_valid |=> read_enable == '0)
@@ -807,7 +806,7 @@ module ks_health_table
   `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set)))
   `KS_ASSERT(write_idle_a, !sweep_write && !c_valid_q |=> write_enable == '0)
 
-  // Cover points
+  // Cover the corner cases
   logic forwarded;
   assign forwarded = l_valid_q && (l_from_commit_q || l_from_write_q || l_from_held_q) ||
       m_valid_q && m_from_commit_q || u_valid_q && u_from_commit_q;
@@ -821,9 +820,9 @@ module ks_health_table
   `KS_COVER(pending_raise_c, pend_raised)
 
 `ifndef KS_ASSERT_OFF
-  // Keep a copy of every committed line, the lines as they stand once the
-  // writes in flight land. The checks below compare the pipeline with it.
-  // The proof flow reads no memory inside a property, so it keeps the copy in flops
+  // Keep a copy of every committed line, as it stands once the writes in
+  // flight land. The proof flow reads no memory inside a property, so there
+  // the copy is a flop vector.
 `ifdef FORMAL
   line_t [SETS-1:0] shadow_q;
 `else
@@ -1033,7 +1032,8 @@ module ks_health_table
     end
   end
 
-  // The sweep drops the count before it empties the lines
+  // Match the pending count to the lines up to the sweep, which drops the
+  // count before it empties the lines
   `KS_PROVE(
       pending_bits_a,
       !shadow_ready_q || sweep_q && sweep_count_q > SweepStart || pending_seen_q == pending_bits)
