@@ -83,10 +83,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = $(KS_DENSITY)
 
-# Space the profile's macros 12 um apart so that cell rows run between them.
-# With 4 um gaps its 15 list RAM macros left no row between them, and the
-# cells of the list read moved up to 169 um when the placement was legalized.
-ifeq ($(KS_UNIT),profile)
+# Space the profile's and the tracker's macros 12 um apart so that cell rows
+# run between them. With 4 um gaps the profile's 15 list RAM macros left no
+# row between them, and the cells of the list read moved up to 169 um when the
+# placement was legalized. The tracker's tie cells of its macro inputs found
+# no legal site in those gaps once the erase walk was added.
+ifeq ($(filter $(KS_UNIT),profile tracker),$(KS_UNIT))
 export MACRO_PLACE_HALO  = 6 2
 else
 export MACRO_PLACE_HALO  = 2 2
