@@ -186,6 +186,8 @@ parasitics:
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery`, `make syn-ent` | 63e2a54, e0413a1 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
+| Tracker with the erase queue and walk | 15,406 | 32 | +843.9 ps | `make syn-tracker` | 004709f (tracker RTL of 45669e7) |
+| Media health monitor (`ks_health`, 1,024 sets), not yet in either build | 28,658 | 32 | +1,195.7 ps | `make syn-health` | 004709f (health RTL of 45669e7) |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
 | Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
@@ -223,6 +225,7 @@ insertion delay:
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
+| Tracker, full size, with the erase queue and walk | 45669e7 | 19,367 | 21,301 of 21,301 | 0 | +489.6 / +1,130.2 ps | +67.2 / +15.0 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
@@ -270,6 +273,15 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
+- The media health monitor (`rtl/health`) and the tracker's erase queue and
+  walk are in the repository with their unit testbenches (`dv/health`,
+  `dv/tracker`), but the monitor is not yet instantiated in either build, so
+  the refresh request port, the health registers and `VERSION` 1.2 are not
+  part of this release.
+  The monitor's formal proof (`dv/formal/health_table.sby`), its mutant rows
+  and its top-level tests are not finished. The tracker with its erase walk
+  was laid out on 45669e7 and passes with +15.0 ps of hold at BC, where the
+  tracker of 217a5de had +1.0 ps.
 - The soft decoder's idle-zero assertions (`load_idle_zero_a`,
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
