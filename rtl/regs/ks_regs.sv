@@ -36,6 +36,15 @@ module ks_regs
     input  logic      trk_busy_i,
     input  stat_evt_t stat_i,
 
+    // Media health monitor and the tracker's erase queue
+    output health_cfg_t    health_cfg_o,
+    output logic           health_clear_o,
+    input  health_status_t health_status_i,
+    input  logic           walk_busy_i,
+    output logic           erase_valid_o,
+    input  logic           erase_ready_i,
+    output health_erase_t  erase_o,
+
     // Profile window and LLR registers
     output logic     prof_req_valid_o,
     output reg_req_t prof_req_o,
@@ -53,14 +62,15 @@ module ks_regs
 
   // Identification and capabilities
   localparam logic [31:0] IdValue = 32'h4B53_4C44;
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
   localparam logic [31:0] Cap0Value = (32'(SOFT_LANES) << 16) | (32'(NUM_HARD_DEC) << 12) |
       32'(MAX_Z);
   localparam logic [31:0] Cap1Value = (32'(NUM_SLOTS) << 16) | (32'(MEMBER_CTX / 4) << 12) |
       32'(HOST_CTX);
   localparam int unsigned ProgramBit = 24;
-  localparam logic [31:0] Cap2Value = (32'(1) << ProgramBit) | (32'(NumProfiles) << 16) |
-      32'(NUM_DIES);
+  localparam int unsigned HealthBit = 25;
+  localparam logic [31:0] Cap2Value = (32'(1) << HealthBit) | (32'(1) << ProgramBit) |
+      (32'(NumProfiles) << 16) | 32'(NUM_DIES);
 
   // Settings at reset
   localparam logic ControlReset = 1'b1;
@@ -83,6 +93,16 @@ module ks_regs
   localparam logic [StrobeW-1:0] SoftStrobesReset = 3'd7;
   localparam logic [SpacingW-1:0] SoftSpacingReset = 4'd2;
   localparam trk_cfg_t TrkCfgReset = '{enable: 1'b1, wl_bits: 5'd10, group_shift: 5'd3};
+  localparam health_cfg_t HealthCfgReset = '{
+      enable: 1'b0,
+      rd_thresh: 20'd100_000,
+      ret_thresh: 16'd512,
+      step_weight: 64'hFFC0_8060_3020_1000,
+      corr_weight: 8'h10,
+      iter_weight: 8'h08,
+      neg_weight: 8'h04,
+      unc_weight: 8'hFF
+  };
 
   // Limits of written values
   localparam int unsigned NormMax = 16;
@@ -103,10 +123,11 @@ module ks_regs
   localparam int unsigned IrqAdded = 0;
   localparam int unsigned IrqLost = 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ApbIdle,
     ApbDecode,
     ApbForward,
+    ApbErase,
     ApbDone
   } apb_state_e;
 
@@ -153,6 +174,10 @@ module ks_regs
   trk_cfg_t trk_cfg_d, trk_cfg_q;
   logic trk_clear_d, trk_clear_q;
   logic stat_clear;
+
+  // Health monitor settings
+  health_cfg_t health_cfg_d, health_cfg_q;
+  logic health_clear_d, health_clear_q;
 
   // Own error entries
   logic own_err_valid;
@@ -216,14 +241,16 @@ module ks_regs
           is_read_only = 1'b1;
         end
         AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus,
-            AddrErrlogData, AddrErrlogStatus, AddrTrackerStatus: begin
+            AddrErrlogData, AddrErrlogStatus, AddrTrackerStatus, AddrHealthStatus: begin
           is_local = 1'b1;
           is_read_only = 1'b1;
         end
         AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0,
             AddrHardThresh1, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrSoftCtrl,
             AddrReadBudget, AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie,
-            AddrSoftRead, AddrTrackerCtrl, AddrTrackerSplit, AddrStatClear: begin
+            AddrSoftRead, AddrTrackerCtrl, AddrTrackerSplit, AddrHealthCtrl, AddrHealthRdThresh,
+            AddrHealthRetThresh, AddrHealthStepW0, AddrHealthStepW1, AddrHealthTermW,
+            AddrHealthErase, AddrStatClear: begin
           is_local = 1'b1;
         end
         default: begin
@@ -258,9 +285,15 @@ module ks_regs
       AddrTrackerSplit: begin
         value_bad = 32'(wdata[SplitW-1:0]) > WlBitsMax || wdata[8+:SplitW] > wdata[SplitW-1:0];
       end
+      AddrHealthErase: value_bad = 32'(wdata[DieW-1:0]) >= NUM_DIES;
       default: ;
     endcase
   end
+
+  // Accept an erase whose die is built
+  logic erase_write;
+
+  assign erase_write = write && addr == AddrHealthErase && !value_bad;
 
   // Read the local registers
   logic [31:0] local_rdata;
@@ -313,6 +346,24 @@ module ks_regs
         local_rdata[8+:SplitW]  = trk_cfg_q.group_shift;
       end
       AddrTrackerStatus: local_rdata = 32'(trk_busy_i);
+      AddrHealthCtrl: local_rdata = 32'(health_cfg_q.enable);
+      AddrHealthStatus: begin
+        local_rdata[0] = health_status_i.sweep_busy;
+        local_rdata[1] = walk_busy_i;
+        local_rdata[8+:SenseCountW] = health_status_i.floor_max;
+      end
+      AddrHealthRdThresh: local_rdata = 32'(health_cfg_q.rd_thresh);
+      AddrHealthRetThresh: local_rdata = 32'(health_cfg_q.ret_thresh);
+      AddrHealthStepW0: local_rdata = health_cfg_q.step_weight[3:0];
+      AddrHealthStepW1: local_rdata = health_cfg_q.step_weight[7:4];
+      AddrHealthTermW: begin
+        local_rdata = {
+          health_cfg_q.unc_weight,
+          health_cfg_q.neg_weight,
+          health_cfg_q.iter_weight,
+          health_cfg_q.corr_weight
+        };
+      end
       AddrErrlogData: local_rdata = log_count != '0 ? {log_head.info, log_head.code} : '0;
       AddrErrlogStatus: begin
         local_rdata[LogCountW-1:0] = log_count;
@@ -341,6 +392,7 @@ module ks_regs
     log_pop = 1'b0;
     lost_clear = 1'b0;
     trk_clear_d = 1'b0;
+    health_clear_d = 1'b0;
     stat_clear = 1'b0;
 
     control_d = control_q;
@@ -366,6 +418,7 @@ module ks_regs
     soft_spacing_d = soft_spacing_q;
     retry_d = retry_q;
     trk_cfg_d = trk_cfg_q;
+    health_cfg_d = health_cfg_q;
 
     unique case (state_q)
       ApbIdle: begin
@@ -393,6 +446,14 @@ module ks_regs
           state_d = ApbForward;
           prof_req_valid_d = 1'b1;
           prof_req_d = acc_q;
+        end else if (erase_write) begin
+          // Hold the access until the erase is taken
+          if (erase_ready_i) begin
+            state_d  = ApbDone;
+            pready_d = 1'b1;
+          end else begin
+            state_d = ApbErase;
+          end
         end else if (is_local) begin
           state_d  = ApbDone;
           pready_d = 1'b1;
@@ -443,6 +504,20 @@ module ks_regs
                 trk_cfg_d.wl_bits = wdata[SplitW-1:0];
                 trk_cfg_d.group_shift = wdata[8+:SplitW];
               end
+              AddrHealthCtrl: begin
+                health_cfg_d.enable = wdata[0];
+                health_clear_d = wdata[1];
+              end
+              AddrHealthRdThresh: health_cfg_d.rd_thresh = wdata[SenseCountW-1:0];
+              AddrHealthRetThresh: health_cfg_d.ret_thresh = wdata[HealthScoreW-1:0];
+              AddrHealthStepW0: health_cfg_d.step_weight[3:0] = wdata;
+              AddrHealthStepW1: health_cfg_d.step_weight[7:4] = wdata;
+              AddrHealthTermW: begin
+                health_cfg_d.corr_weight = wdata[7:0];
+                health_cfg_d.iter_weight = wdata[15:8];
+                health_cfg_d.neg_weight  = wdata[23:16];
+                health_cfg_d.unc_weight  = wdata[31:24];
+              end
               AddrStatClear: stat_clear = wdata[0];
               default: ;
             endcase
@@ -462,6 +537,12 @@ module ks_regs
           pready_d  = 1'b1;
           pslverr_d = prof_rsp_i.error;
           prdata_d  = prof_rsp_i.rdata;
+        end
+      end
+      ApbErase: begin
+        if (erase_ready_i) begin
+          state_d  = ApbDone;
+          pready_d = 1'b1;
         end
       end
       ApbDone: state_d = ApbIdle;
@@ -508,6 +589,8 @@ module ks_regs
       retry_q <= '0;
       trk_cfg_q <= TrkCfgReset;
       trk_clear_q <= 1'b0;
+      health_cfg_q <= HealthCfgReset;
+      health_clear_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -539,6 +622,8 @@ module ks_regs
       retry_q <= retry_d;
       trk_cfg_q <= trk_cfg_d;
       trk_clear_q <= trk_clear_d;
+      health_cfg_q <= health_cfg_d;
+      health_clear_q <= health_clear_d;
       irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
@@ -583,6 +668,15 @@ module ks_regs
 
   assign trk_cfg_o = trk_cfg_q;
   assign trk_clear_o = trk_clear_q;
+  assign health_cfg_o = health_cfg_q;
+
+  // Gate the clear with the sweep flag of the pulse cycle itself, because a
+  // sweep can end between the decode and the pulse
+  assign health_clear_o = health_clear_q && !health_status_i.sweep_busy;
+
+  // Offer the erase from the decode cycle on, so two wait states suffice
+  assign erase_valid_o = (state_q == ApbDecode && erase_write) || state_q == ApbErase;
+  assign erase_o = '{die: wdata[DieW-1:0], block: wdata[31-:BlockW]};
 
   // Count the statistics
   ks_regs_stat u_stat (
@@ -639,6 +733,17 @@ module ks_regs
              32'(trk_cfg_q.wl_bits) <= WlBitsMax && trk_cfg_q.group_shift <= trk_cfg_q.wl_bits)
   `KS_ASSERT(trk_clear_pulse_a, trk_clear_o |=> !trk_clear_o)
   `KS_ASSERT_KNOWN(trk_clear_known_a, trk_clear_o)
+  `KS_ASSERT(health_clear_pulse_a, health_clear_o |=> !health_clear_o)
+  `KS_ASSERT(health_clear_ready_a, health_clear_o |-> pready_o)
+  `KS_ASSERT_KNOWN(health_clear_known_a, health_clear_o)
+
+  // Check the erase handshake
+  `KS_ASSERT(erase_hold_a, erase_valid_o && !erase_ready_i |=> erase_valid_o && $stable(erase_o))
+  `KS_ASSERT(erase_ready_next_a, erase_valid_o && erase_ready_i |=> pready_o && !erase_valid_o)
+  `KS_ASSERT(erase_die_a, erase_valid_o |-> 32'(erase_o.die) < NUM_DIES)
+  `KS_ASSERT_KNOWN(erase_valid_known_a, erase_valid_o)
+  `KS_ASSERT_KNOWN(erase_known_a, erase_valid_o ? erase_o : '0)
+  `KS_ASSERT_KNOWN(erase_ready_known_a, erase_valid_o ? erase_ready_i : 1'b0)
 
   // Check the profile window handshake
   `KS_ASSERT(prof_rsp_expected_a, prof_rsp_valid_i |-> state_q == ApbForward)

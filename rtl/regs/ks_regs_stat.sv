@@ -31,13 +31,22 @@ module ks_regs_stat
   localparam int unsigned TimeoutsIdx = ReadsIdx + 9;
   localparam int unsigned NumProgStatus = 3;
   localparam int unsigned ProgBase = TimeoutsIdx + 1;
-  localparam int unsigned NumCounters = ProgBase + NumProgStatus;
+  localparam int unsigned RefreshRdIdx = ProgBase + NumProgStatus;
+  localparam int unsigned RefreshRetIdx = RefreshRdIdx + 1;
+  localparam int unsigned RefreshLostIdx = RefreshRdIdx + 2;
+  localparam int unsigned ErasesIdx = RefreshRdIdx + 3;
+  localparam int unsigned NumCounters = ErasesIdx + 1;
   localparam int unsigned IncW = CorrW;
   localparam int unsigned IndexW = $clog2(NumCounters);
 
   // Address of a counter after the step counters
   function automatic logic [ApbAddrW-1:0] counter_addr(int unsigned index);
     return AddrStatReads + ApbAddrW'(4 * (index - ReadsIdx));
+  endfunction
+
+  // Address of a health counter
+  function automatic logic [ApbAddrW-1:0] health_addr(int unsigned index);
+    return AddrStatRefreshRd + ApbAddrW'(4 * (index - RefreshRdIdx));
   endfunction
 
   // Register the events, because they come from handshakes across the top
@@ -75,6 +84,10 @@ module ks_regs_stat
     for (int unsigned s = 0; s < NumProgStatus; s++) begin
       inc[ProgBase+s] = IncW'(stat_q.prog_cpl && stat_q.prog_status == prog_status_e'(s));
     end
+    inc[RefreshRdIdx] = IncW'(stat_q.refresh && stat_q.refresh_reason == ReasonReadDisturb);
+    inc[RefreshRetIdx] = IncW'(stat_q.refresh && stat_q.refresh_reason == ReasonRetention);
+    inc[RefreshLostIdx] = IncW'(stat_q.refresh_lost);
+    inc[ErasesIdx] = IncW'(stat_q.erase);
   end
 
   // Add and saturate, with the clear winning
@@ -120,6 +133,8 @@ module ks_regs_stat
     end else if (addr_i >= AddrStatProgCplBase &&
                  addr_i < AddrStatProgCplBase + ApbAddrW'(4 * NumProgStatus)) begin
       index = IndexW'(ProgBase) + IndexW'((addr_i - AddrStatProgCplBase) >> 2);
+    end else if (addr_i >= AddrStatRefreshRd && addr_i <= AddrStatErases) begin
+      index = IndexW'(RefreshRdIdx) + IndexW'((addr_i - AddrStatRefreshRd) >> 2);
     end else begin
       mapped_o = 1'b0;
     end
@@ -134,7 +149,8 @@ module ks_regs_stat
   `KS_ASSERT(one_decode_a, !(stat_i.hard_dec && stat_i.soft_dec))
   `KS_ASSERT_KNOWN(stat_known_a, {stat_i.cpl, stat_i.read, stat_i.soft_read, stat_i.hard_dec,
                                   stat_i.soft_dec, stat_i.rebuild, stat_i.tracker_hit,
-                                  stat_i.tracker_miss, stat_i.read_timeout, stat_i.prog_cpl})
+                                  stat_i.tracker_miss, stat_i.read_timeout, stat_i.prog_cpl,
+                                  stat_i.refresh, stat_i.refresh_lost, stat_i.erase})
   `KS_ASSERT_KNOWN(clear_known_a, clear_i)
   `KS_ASSERT_INIT(
       g_map_check, AddrStatSoftReads == counter_addr(SoftReadsIdx
@@ -144,5 +160,8 @@ module ks_regs_stat
       RebuildsIdx) && AddrStatTrackerHits == counter_addr(HitsIdx
       ) && AddrStatTrackerMisses == counter_addr(MissesIdx) && AddrStatTimeouts == counter_addr(
       TimeoutsIdx))
+  `KS_ASSERT_INIT(g_health_map_check, AddrStatRefreshRet == health_addr(RefreshRetIdx
+                  ) && AddrStatRefreshLost == health_addr(RefreshLostIdx
+                  ) && AddrStatErases == health_addr(ErasesIdx))
 
 endmodule
