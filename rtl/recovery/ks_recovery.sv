@@ -92,6 +92,7 @@ module ks_recovery
     output logic    mfin_valid_o,
     input  logic    mfin_ready_i,
     output finish_t mfin_o,
+    output logic    mfin_health_o,
 
     input  logic mabort_valid_i,
     output logic mabort_ready_o,
@@ -418,6 +419,7 @@ module ks_recovery
       .mfin_valid_o    (mfin_valid_o),
       .mfin_ready_i    (mfin_ready_i),
       .mfin_o          (mfin_o),
+      .mfin_health_o   (mfin_health_o),
       .trk_lk_valid_o  (trk_lk_valid_o),
       .trk_lk_ready_i  (trk_lk_ready_i),
       .trk_lk_o        (trk_lk_o),
@@ -451,6 +453,7 @@ module ks_recovery
   `KS_ASSERT_KNOWN(sdisp_valid_known_a, sdisp_valid_o)
   `KS_ASSERT_KNOWN(fin_valid_known_a, fin_valid_o)
   `KS_ASSERT_KNOWN(mfin_valid_known_a, mfin_valid_o)
+  `KS_ASSERT_KNOWN(mfin_health_known_a, mfin_valid_o && mfin_health_o)
   `KS_ASSERT_KNOWN(trk_lk_valid_known_a, trk_lk_valid_o)
   `KS_ASSERT_KNOWN(trk_up_valid_known_a, trk_up_valid_o)
   `KS_ASSERT_KNOWN(rb_valid_known_a, rb_valid_o)

@@ -69,6 +69,7 @@ module ks_recovery_out
     output logic    mfin_valid_o,
     input  logic    mfin_ready_i,
     output finish_t mfin_o,
+    output logic    mfin_health_o,
 
     output logic        trk_lk_valid_o,
     input  logic        trk_lk_ready_i,
@@ -137,6 +138,7 @@ module ks_recovery_out
   finish_t fin_q;
   logic mfin_valid_q;
   finish_t mfin_q;
+  logic mfin_health_q;
   logic host_acc_room;
   logic host_acc_valid;
   logic host_acc_ready;
@@ -408,13 +410,15 @@ module ks_recovery_out
     end
     if (mfin_load) begin
       mfin_q <= fin_head.fin;
+      mfin_health_q <= fin_head.health;
     end
   end
 
-  assign fin_valid_o  = fin_valid_q;
-  assign fin_o        = fin_q;
-  assign mfin_valid_o = mfin_valid_q;
-  assign mfin_o       = mfin_q;
+  assign fin_valid_o   = fin_valid_q;
+  assign fin_o         = fin_q;
+  assign mfin_valid_o  = mfin_valid_q;
+  assign mfin_o        = mfin_q;
+  assign mfin_health_o = mfin_health_q;
 
   ks_fifo #(
       .WIDTH(CtxW),
@@ -471,7 +475,11 @@ module ks_recovery_out
   `KS_ASSERT(srel_stable_a, srel_valid_o && !srel_ready_i |=> srel_valid_o && $stable(srel_ctx_o))
   `KS_ASSERT(crel_stable_a, crel_valid_o && !crel_ready_i |=> crel_valid_o && $stable(crel_o))
   `KS_ASSERT(fin_stable_a, fin_valid_o && !fin_ready_i |=> fin_valid_o && $stable(fin_o))
-  `KS_ASSERT(mfin_stable_a, mfin_valid_o && !mfin_ready_i |=> mfin_valid_o && $stable(mfin_o))
+  `KS_ASSERT(mfin_stable_a, mfin_valid_o && !mfin_ready_i |=> mfin_valid_o && $stable(mfin_o)
+                            && $stable(mfin_health_o))
+  `KS_ASSERT(mfin_health_status_a,
+             mfin_valid_o && mfin_health_o |-> mfin_o.status inside {StatusOk, StatusUncorrectable})
+  `KS_ASSERT(host_no_health_a, fin_head_valid && !fin_head_member |-> !fin_head.health)
   `KS_ASSERT(sdisp_stable_a, sdisp_valid_o && !sdisp_ready_i |=> sdisp_valid_o && $stable(sdisp_o))
   `KS_ASSERT(lk_stable_a, trk_lk_valid_o && !trk_lk_ready_i |=> trk_lk_valid_o && $stable(trk_lk_o))
   `KS_ASSERT(up_stable_a, trk_up_valid_o && !trk_up_ready_i |=> trk_up_valid_o && $stable(trk_up_o))

@@ -135,8 +135,10 @@ package ks_recovery_pkg;
     logic ok;
   } event_t;
 
-  // Finish with the tracker update that must leave ahead of it
+  // Finish with the tracker update that must leave ahead of it. A member
+  // finish marked health makes a decode event for the health monitor.
   typedef struct packed {
+    logic health;
     logic update;
     trk_update_t trk;
     finish_t fin;

@@ -547,6 +547,8 @@ module ks_recovery_step
     };
 
     fin_o.update = finish_update;
+    fin_o.health = member && finish_decoded && !cur_i.aborted &&
+        finish_status inside {StatusOk, StatusUncorrectable};
     fin_o.trk = '{
         die: mid.job.die,
         row: mid.job.row,
