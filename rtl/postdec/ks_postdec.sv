@@ -44,6 +44,11 @@ module ks_postdec
     input  logic cpl_ready_i,
     output cpl_t cpl_o,
 
+    // Block of the completion, alongside cpl_o
+    output die_t                 cpl_die_o,
+    output logic [ RowAddrW-1:0] cpl_row_o,
+    output logic [PageTypeW-1:0] cpl_page_type_o,
+
     // AXI4 write master
     output logic [   AxiIdW-1:0] awid_o,
     output logic [    AddrW-1:0] awaddr_o,
@@ -350,7 +355,10 @@ module ks_postdec
       .lookup_rsp_tag_i  (info_i.tag),
       .cpl_valid_o       (cpl_valid_o),
       .cpl_ready_i       (cpl_ready_i),
-      .cpl_o             (cpl_o)
+      .cpl_o             (cpl_o),
+      .cpl_die_o         (cpl_die_o),
+      .cpl_row_o         (cpl_row_o),
+      .cpl_page_type_o   (cpl_page_type_o)
   );
 
   `KS_ASSERT_INIT(g_src_check, NUM_SRC >= 1)

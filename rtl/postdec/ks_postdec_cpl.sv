@@ -30,11 +30,25 @@ module ks_postdec_cpl
 
     output logic cpl_valid_o,
     input  logic cpl_ready_i,
-    output cpl_t cpl_o
+    output cpl_t cpl_o,
+
+    // Block of the completion head, for the health monitor's decode event
+    output die_t                 cpl_die_o,
+    output logic [ RowAddrW-1:0] cpl_row_o,
+    output logic [PageTypeW-1:0] cpl_page_type_o
 );
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
-  localparam int unsigned CplW = $bits(cpl_t);
+
+  // A queued completion and the block it read
+  typedef struct packed {
+    cpl_t cpl;
+    die_t die;
+    logic [RowAddrW-1:0] row;
+    logic [PageTypeW-1:0] page_type;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
 
   typedef enum logic [1:0] {
     FinIdle,
@@ -59,8 +73,8 @@ module ks_postdec_cpl
   logic queue_ready;
   logic [CountW-1:0] count;
   logic [CountW-1:0] count_next;
-  cpl_t cpl_in;
-  logic [CplW-1:0] queue_out;
+  entry_t entry_in;
+  entry_t queue_out;
 
   assign fin_take = fin_valid_i && fin_ready_q;
   assign rej_take = rej_valid_i && rej_ready_q;
@@ -121,39 +135,45 @@ module ks_postdec_cpl
 
   // Build the completion
   always_comb begin
-    cpl_in = '0;
+    entry_in = '0;
     if (fin_take) begin
-      cpl_in.tag             = fin_tag_q;
-      cpl_in.status          = fin_i.status;
-      cpl_in.step            = fin_i.step;
-      cpl_in.reads           = fin_i.reads;
-      cpl_in.iterations      = fin_i.iterations;
-      cpl_in.corrected       = fin_i.corrected;
-      cpl_in.offsets         = fin_i.offsets;
-      cpl_in.syndrome_weight = fin_i.syndrome_weight;
+      entry_in.cpl.tag             = fin_tag_q;
+      entry_in.cpl.status          = fin_i.status;
+      entry_in.cpl.step            = fin_i.step;
+      entry_in.cpl.reads           = fin_i.reads;
+      entry_in.cpl.iterations      = fin_i.iterations;
+      entry_in.cpl.corrected       = fin_i.corrected;
+      entry_in.cpl.offsets         = fin_i.offsets;
+      entry_in.cpl.syndrome_weight = fin_i.syndrome_weight;
+      entry_in.die                 = fin_i.die;
+      entry_in.row                 = fin_i.row;
+      entry_in.page_type           = fin_i.page_type;
     end else begin
-      cpl_in.tag    = rej_i.tag;
-      cpl_in.status = StatusDescError;
-      cpl_in.step   = StepNone;
+      entry_in.cpl.tag    = rej_i.tag;
+      entry_in.cpl.status = StatusDescError;
+      entry_in.cpl.step   = StepNone;
     end
   end
 
   ks_fifo #(
-      .WIDTH(CplW),
+      .WIDTH(EntryW),
       .DEPTH(DEPTH)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (push),
       .in_ready_o (queue_ready),
-      .in_data_i  (cpl_in),
+      .in_data_i  (entry_in),
       .out_valid_o(cpl_valid_o),
       .out_ready_i(cpl_ready_i),
       .out_data_o (queue_out),
       .count_o    (count)
   );
 
-  assign cpl_o = cpl_t'(queue_out);
+  assign cpl_o = queue_out.cpl;
+  assign cpl_die_o = queue_out.die;
+  assign cpl_row_o = queue_out.row;
+  assign cpl_page_type_o = queue_out.page_type;
 
   `KS_ASSERT_INIT(g_depth_check, DEPTH >= 2)
 
@@ -168,7 +188,7 @@ module ks_postdec_cpl
   `KS_ASSERT(fin_ctx_stable_a, fin_state_q != FinIdle |-> $stable(fin_i.ctx))
 
   // Check the completion stream
-  `KS_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o))
+  `KS_ASSERT(cpl_stable_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(queue_out))
   `KS_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
   `KS_ASSERT_KNOWN(cpl_known_a, cpl_valid_o ? cpl_o : '0)
   `KS_ASSERT_KNOWN(readies_known_a, {fin_ready_o, rej_ready_o})
