@@ -11,7 +11,8 @@ module ks_ldpc
     parameter int unsigned HOST_CTX = 256,
     parameter int unsigned MEMBER_CTX = 8,
     parameter int unsigned NUM_SLOTS = 272,
-    parameter int unsigned NUM_DIES = 128
+    parameter int unsigned NUM_DIES = 128,
+    parameter int unsigned HEALTH_SETS = 1024
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -107,6 +108,11 @@ module ks_ldpc
     input  logic  pd_tready_i,
     output beat_t pd_tdata_o,
     output logic  pd_tlast_o,
+
+    // Refresh requests
+    output logic         refresh_valid_o,
+    input  logic         refresh_ready_i,
+    output refresh_req_t refresh_o,
 
     output logic irq_o
 );
@@ -264,6 +270,37 @@ module ks_ldpc
   logic [NumErrSources-1:0] err_valid;
   err_t [NumErrSources-1:0] err;
 
+  // Media health monitor settings, erase notifications and lost requests
+  health_cfg_t health_cfg;
+  logic health_clear;
+  health_status_t health_status;
+  logic walk_busy;
+  logic erase_valid, erase_ready;
+  health_erase_t erase;
+  logic erase_fire;
+  logic trk_erase_ready;
+  logic health_erase_ready;
+  logic [HealthLostW-1:0] refresh_lost;
+
+  // Health events: flash requests, completions and member finishes
+  logic health_sense_valid, health_sense_ready;
+  health_sense_t health_sense;
+  logic health_hdec_valid, health_hdec_ready;
+  health_decode_t health_hdec;
+  logic health_mdec_valid, health_mdec_ready;
+  health_decode_t health_mdec;
+
+  // Event sources ahead of the monitor's credit
+  logic rec_freq_valid, rec_freq_ready;
+  logic pd_cpl_valid, pd_cpl_ready;
+  die_t cpl_die;
+  logic [RowAddrW-1:0] cpl_row;
+  logic [PageTypeW-1:0] cpl_page_type;
+  logic cpl_scored;
+  logic rec_mfin_valid, rec_mfin_ready;
+  logic mfin_health;
+  logic mfin_scored;
+
   // Status
   logic [CtxW:0] host_ctx_used;
   logic [CtxW:0] held_ctx;
@@ -294,6 +331,10 @@ module ks_ldpc
     stat_d.read_timeout = rec_stat.read_timeout;
     stat_d.prog_cpl = pcpl_valid_o && pcpl_ready_i;
     stat_d.prog_status = pcpl_o.status;
+    stat_d.refresh = refresh_valid_o && refresh_ready_i;
+    stat_d.refresh_reason = refresh_o.reason;
+    stat_d.refresh_lost = refresh_lost;
+    stat_d.erase = erase_fire;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -339,6 +380,13 @@ module ks_ldpc
       .prof_rsp_i      (prof_rsp),
       .err_valid_i     (err_valid),
       .err_i           (err),
+      .health_cfg_o    (health_cfg),
+      .health_clear_o  (health_clear),
+      .health_status_i (health_status),
+      .walk_busy_i     (walk_busy),
+      .erase_valid_o   (erase_valid),
+      .erase_ready_i   (erase_ready),
+      .erase_o         (erase),
       .irq_o           (irq_o)
   );
 
@@ -491,8 +539,8 @@ module ks_ldpc
       .sevt_valid_i   (sevt_valid),
       .sevt_ready_o   (sevt_ready),
       .sevt_i         (sevt),
-      .freq_valid_o   (freq_valid_o),
-      .freq_ready_i   (freq_ready_i),
+      .freq_valid_o   (rec_freq_valid),
+      .freq_ready_i   (rec_freq_ready),
       .freq_o         (freq_o),
       .disp_valid_o   (disp_valid),
       .disp_ready_i   (disp_ready),
@@ -530,9 +578,10 @@ module ks_ldpc
       .stres_valid_i  (stres_valid),
       .stres_ready_o  (stres_ready),
       .stres_i        (stres),
-      .mfin_valid_o   (mfin_valid),
-      .mfin_ready_i   (mfin_ready),
+      .mfin_valid_o   (rec_mfin_valid),
+      .mfin_ready_i   (rec_mfin_ready),
       .mfin_o         (mfin),
+      .mfin_health_o  (mfin_health),
       .mabort_valid_i (mabort_valid),
       .mabort_ready_o (mabort_ready),
       .mabort_ctx_i   (mabort_ctx),
@@ -543,22 +592,26 @@ module ks_ldpc
   );
 
   ks_tracker u_tracker (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .cfg_i      (trk_cfg),
-      .clear_i    (trk_clear),
-      .busy_o     (trk_busy),
-      .lk_valid_i (trk_lk_valid),
-      .lk_ready_o (trk_lk_ready),
-      .lk_i       (trk_lk),
-      .ans_valid_o(trk_ans_valid),
-      .ans_ready_i(trk_ans_ready),
-      .ans_o      (trk_ans),
-      .up_valid_i (trk_up_valid),
-      .up_ready_o (trk_up_ready),
-      .up_i       (trk_up),
-      .hit_o      (trk_hit),
-      .miss_o     (trk_miss)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (trk_cfg),
+      .clear_i      (trk_clear),
+      .busy_o       (trk_busy),
+      .lk_valid_i   (trk_lk_valid),
+      .lk_ready_o   (trk_lk_ready),
+      .lk_i         (trk_lk),
+      .ans_valid_o  (trk_ans_valid),
+      .ans_ready_i  (trk_ans_ready),
+      .ans_o        (trk_ans),
+      .up_valid_i   (trk_up_valid),
+      .up_ready_o   (trk_up_ready),
+      .up_i         (trk_up),
+      .hit_o        (trk_hit),
+      .miss_o       (trk_miss),
+      .erase_valid_i(erase_fire),
+      .erase_ready_o(trk_erase_ready),
+      .erase_i      (erase),
+      .walk_busy_o  (walk_busy)
   );
 
   // Hard decoders
@@ -680,52 +733,55 @@ module ks_ldpc
       .NUM_SRC (NumPaySrc),
       .HOST_CTX(HOST_CTX)
   ) u_postdec (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .pay_valid_i (pay_valid),
-      .pay_ready_o (pay_ready),
-      .pay_i       (pay),
-      .info_req_o  (info_req),
-      .info_ctx_o  (info_ctx),
-      .info_i      (info),
-      .verd_valid_o(verd_valid),
-      .verd_ready_i(verd_ready),
-      .verd_o      (verd),
-      .fin_valid_i (fin_valid),
-      .fin_ready_o (fin_ready),
-      .fin_i       (fin),
-      .rej_valid_i (rej_valid),
-      .rej_ready_o (rej_ready),
-      .rej_i       (rej),
-      .mpay_valid_o(mpay_valid),
-      .mpay_ready_i(mpay_ready),
-      .mpay_o      (mpay),
-      .mcrc_valid_o(mcrc_valid),
-      .mcrc_ready_i(mcrc_ready),
-      .mcrc_o      (mcrc),
-      .cpl_valid_o (cpl_valid_o),
-      .cpl_ready_i (cpl_ready_i),
-      .cpl_o       (cpl_o),
-      .awid_o      (awid_o),
-      .awaddr_o    (awaddr_o),
-      .awlen_o     (awlen_o),
-      .awsize_o    (awsize_o),
-      .awburst_o   (awburst_o),
-      .awcache_o   (awcache_o),
-      .awprot_o    (awprot_o),
-      .awvalid_o   (awvalid_o),
-      .awready_i   (awready_i),
-      .wdata_o     (wdata_o),
-      .wstrb_o     (wstrb_o),
-      .wlast_o     (wlast_o),
-      .wvalid_o    (wvalid_o),
-      .wready_i    (wready_i),
-      .bid_i       (bid_i),
-      .bresp_i     (bresp_i),
-      .bvalid_i    (bvalid_i),
-      .bready_o    (bready_o),
-      .err_valid_o (err_valid[4]),
-      .err_o       (err[4])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .pay_valid_i    (pay_valid),
+      .pay_ready_o    (pay_ready),
+      .pay_i          (pay),
+      .info_req_o     (info_req),
+      .info_ctx_o     (info_ctx),
+      .info_i         (info),
+      .verd_valid_o   (verd_valid),
+      .verd_ready_i   (verd_ready),
+      .verd_o         (verd),
+      .fin_valid_i    (fin_valid),
+      .fin_ready_o    (fin_ready),
+      .fin_i          (fin),
+      .rej_valid_i    (rej_valid),
+      .rej_ready_o    (rej_ready),
+      .rej_i          (rej),
+      .mpay_valid_o   (mpay_valid),
+      .mpay_ready_i   (mpay_ready),
+      .mpay_o         (mpay),
+      .mcrc_valid_o   (mcrc_valid),
+      .mcrc_ready_i   (mcrc_ready),
+      .mcrc_o         (mcrc),
+      .cpl_valid_o    (pd_cpl_valid),
+      .cpl_ready_i    (pd_cpl_ready),
+      .cpl_o          (cpl_o),
+      .cpl_die_o      (cpl_die),
+      .cpl_row_o      (cpl_row),
+      .cpl_page_type_o(cpl_page_type),
+      .awid_o         (awid_o),
+      .awaddr_o       (awaddr_o),
+      .awlen_o        (awlen_o),
+      .awsize_o       (awsize_o),
+      .awburst_o      (awburst_o),
+      .awcache_o      (awcache_o),
+      .awprot_o       (awprot_o),
+      .awvalid_o      (awvalid_o),
+      .awready_i      (awready_i),
+      .wdata_o        (wdata_o),
+      .wstrb_o        (wstrb_o),
+      .wlast_o        (wlast_o),
+      .wvalid_o       (wvalid_o),
+      .wready_i       (wready_i),
+      .bid_i          (bid_i),
+      .bresp_i        (bresp_i),
+      .bvalid_i       (bvalid_i),
+      .bready_o       (bready_o),
+      .err_valid_o    (err_valid[4]),
+      .err_o          (err[4])
   );
 
   ks_enc #(
@@ -783,6 +839,83 @@ module ks_ldpc
       .err_o            (err[6])
   );
 
+  // Offer each event source's transfer only while the monitor's FIFO has room.
+  // Its ready is a flop that falls only after a push of that source, so a
+  // valid gated by it never drops without a handshake.
+  assign freq_valid_o = rec_freq_valid && health_sense_ready;
+  assign rec_freq_ready = freq_ready_i && health_sense_ready;
+  assign health_sense_valid = freq_valid_o && freq_ready_i;
+  assign health_sense = '{
+          die: freq_o.die,
+          row: freq_o.row,
+          page_type: freq_o.page_type,
+          strobes: freq_o.strobes
+      };
+
+  // Score completions that carry a decode outcome of their own
+  assign cpl_scored = pd_cpl_valid &&
+      cpl_o.status inside {StatusOk, StatusUncorrectable, StatusWriteError};
+  assign cpl_valid_o = pd_cpl_valid && (!cpl_scored || health_hdec_ready);
+  assign pd_cpl_ready = cpl_ready_i && (!cpl_scored || health_hdec_ready);
+  assign health_hdec_valid = cpl_valid_o && cpl_ready_i && cpl_scored;
+  assign health_hdec = '{
+          die: cpl_die,
+          row: cpl_row,
+          page_type: cpl_page_type,
+          status: cpl_o.status,
+          step: cpl_o.step,
+          iterations: cpl_o.iterations,
+          corrected: cpl_o.corrected,
+          offsets: cpl_o.offsets
+      };
+
+  // Score member finishes that recovery marked as decoded and not stopped
+  assign mfin_scored = rec_mfin_valid && mfin_health;
+  assign mfin_valid = rec_mfin_valid && (!mfin_scored || health_mdec_ready);
+  assign rec_mfin_ready = mfin_ready && (!mfin_scored || health_mdec_ready);
+  assign health_mdec_valid = mfin_valid && mfin_ready && mfin_scored;
+  assign health_mdec = '{
+          die: mfin.die,
+          row: mfin.row,
+          page_type: mfin.page_type,
+          status: mfin.status,
+          step: mfin.step,
+          iterations: mfin.iterations,
+          corrected: mfin.corrected,
+          offsets: mfin.offsets
+      };
+
+  // Fork each erase notification to the tracker and the monitor at once
+  assign erase_ready = trk_erase_ready && health_erase_ready;
+  assign erase_fire = erase_valid && erase_ready;
+
+  ks_health #(
+      .SETS(HEALTH_SETS)
+  ) u_health (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (health_cfg),
+      .clear_i        (health_clear),
+      .wl_bits_i      (trk_cfg.wl_bits),
+      .status_o       (health_status),
+      .sense_valid_i  (health_sense_valid),
+      .sense_ready_o  (health_sense_ready),
+      .sense_i        (health_sense),
+      .hdec_valid_i   (health_hdec_valid),
+      .hdec_ready_o   (health_hdec_ready),
+      .hdec_i         (health_hdec),
+      .mdec_valid_i   (health_mdec_valid),
+      .mdec_ready_o   (health_mdec_ready),
+      .mdec_i         (health_mdec),
+      .erase_valid_i  (erase_fire),
+      .erase_ready_o  (health_erase_ready),
+      .erase_i        (erase),
+      .refresh_valid_o(refresh_valid_o),
+      .refresh_ready_i(refresh_ready_i),
+      .refresh_o      (refresh_o),
+      .lost_o         (refresh_lost)
+  );
+
   `KS_ASSERT_INIT(g_build_check, BuildFits)
 
   // Check the program ports in reset, from the edge that sees rst_ni low
@@ -790,6 +923,33 @@ module ks_ldpc
       prog_quiet_in_reset_a,
       !rst_ni |=> !(pdesc_ready_o || pcpl_valid_o || arvalid_o || rready_o || preq_valid_o || pd_tvalid_o) [* 3],
       clk_i, 1'b1)
+
+  // Check the refresh port and the gated event sources in reset
+  `KS_ASSERT_CLK(health_quiet_in_reset_a,
+                 !rst_ni |=> !(refresh_valid_o || freq_valid_o || cpl_valid_o || mfin_valid) [* 3],
+                 clk_i, 1'b1)
+
+  // Check that the credit gate never withdraws an offered transfer
+  `KS_ASSERT_CLK(freq_hold_a, freq_valid_o && !freq_ready_i |=> freq_valid_o && $stable(freq_o),
+                 clk_i, rst_n)
+  `KS_ASSERT_CLK(cpl_hold_a, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
+                 rst_n)
+  `KS_ASSERT_CLK(mfin_hold_a, mfin_valid && !mfin_ready |=> mfin_valid && $stable(mfin), clk_i,
+                 rst_n)
+  `KS_ASSERT_CLK(refresh_hold_a, refresh_valid_o && !refresh_ready_i |=> refresh_valid_o && $stable
+                                 (refresh_o), clk_i, rst_n)
+
+  // Check one push per scored handshake, and erases only when both sinks have room
+  `KS_ASSERT_CLK(sense_per_read_a, health_sense_valid == (freq_valid_o && freq_ready_i), clk_i,
+                 rst_n)
+  `KS_ASSERT_CLK(
+      hdec_status_a,
+      health_hdec_valid |-> health_hdec.status inside {StatusOk, StatusUncorrectable, StatusWriteError},
+      clk_i, rst_n)
+  `KS_ASSERT_CLK(mdec_status_a,
+                 health_mdec_valid |-> health_mdec.status inside {StatusOk, StatusUncorrectable},
+                 clk_i, rst_n)
+  `KS_ASSERT_CLK(erase_fork_a, erase_fire |-> trk_erase_ready && health_erase_ready, clk_i, rst_n)
 
   // Check the AXI read bursts
   `KS_ASSERT_CLK(

@@ -26,6 +26,11 @@ rtl/staging/ks_staging_input.sv
 rtl/staging/ks_staging_pool.sv
 rtl/staging/ks_staging.sv
 rtl/tracker/ks_tracker.sv
+rtl/health/ks_health_pkg.sv
+rtl/health/ks_health_table.sv
+rtl/health/ks_health_events.sv
+rtl/health/ks_health_score.sv
+rtl/health/ks_health.sv
 rtl/recovery/ks_recovery_pkg.sv
 rtl/recovery/ks_recovery_plan.sv
 rtl/recovery/ks_recovery_step.sv

@@ -100,6 +100,11 @@ module ks_ldpc_cli
     output beat_t pd_tdata_o,
     output logic  pd_tlast_o,
 
+    // Refresh requests
+    output logic         refresh_valid_o,
+    input  logic         refresh_ready_i,
+    output refresh_req_t refresh_o,
+
     output logic irq_o
 );
 
@@ -110,6 +115,7 @@ module ks_ldpc_cli
   localparam int unsigned HostCtx = 64;
   localparam int unsigned MemberCtx = 4;
   localparam int unsigned NumSlots = 80;
+  localparam int unsigned HealthSets = 256;
   localparam int unsigned NumDies = 32;
 
   // Largest codeword of the build
@@ -129,7 +135,8 @@ module ks_ldpc_cli
       .HOST_CTX    (HostCtx),
       .MEMBER_CTX  (MemberCtx),
       .NUM_SLOTS   (NumSlots),
-      .NUM_DIES    (NumDies)
+      .NUM_DIES    (NumDies),
+      .HEALTH_SETS (HealthSets)
   ) u_ldpc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -203,6 +210,9 @@ module ks_ldpc_cli
       .pd_tready_i(pd_tready_i),
       .pd_tdata_o(pd_tdata_o),
       .pd_tlast_o(pd_tlast_o),
+      .refresh_valid_o(refresh_valid_o),
+      .refresh_ready_i(refresh_ready_i),
+      .refresh_o(refresh_o),
       .irq_o(irq_o)
   );
 
