@@ -98,6 +98,11 @@ module ks_ldpc_gate
     output beat_t pd_tdata_o,
     output logic  pd_tlast_o,
 
+    // Refresh requests
+    output logic         refresh_valid_o,
+    input  logic         refresh_ready_i,
+    output refresh_req_t refresh_o,
+
     output logic irq_o
 );
 
@@ -108,7 +113,8 @@ module ks_ldpc_gate
       .HOST_CTX    (16),
       .MEMBER_CTX  (4),
       .NUM_SLOTS   (32),
-      .NUM_DIES    (16)
+      .NUM_DIES    (16),
+      .HEALTH_SETS (16)
   ) u_ldpc (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -182,6 +188,9 @@ module ks_ldpc_gate
       .pd_tready_i(pd_tready_i),
       .pd_tdata_o(pd_tdata_o),
       .pd_tlast_o(pd_tlast_o),
+      .refresh_valid_o(refresh_valid_o),
+      .refresh_ready_i(refresh_ready_i),
+      .refresh_o(refresh_o),
       .irq_o(irq_o)
   );
 

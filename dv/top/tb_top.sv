@@ -138,6 +138,11 @@ module tb_top;
   logic pd_tvalid, pd_tready;
   beat_t pd_tdata;
   logic pd_tlast;
+  logic refresh_valid, refresh_ready;
+  refresh_req_t refresh;
+
+  // Hold the refresh port low unless a test takes requests
+  initial refresh_ready = 1'b0;
 
   // Generate the clock
   initial clk = 0;
@@ -219,6 +224,9 @@ module tb_top;
       .pd_tready_i  (pd_tready),
       .pd_tdata_o   (pd_tdata),
       .pd_tlast_o   (pd_tlast),
+      .refresh_valid_o(refresh_valid),
+      .refresh_ready_i(refresh_ready),
+      .refresh_o      (refresh),
       .irq_o       (irq)
   );
 
