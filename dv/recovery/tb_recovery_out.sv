@@ -47,6 +47,7 @@ module tb_recovery_out #(
   logic mfin_valid;
   logic mfin_ready;
   finish_t mfin;
+  logic mfin_health;
   logic trk_up_valid;
   logic trk_up_ready;
   trk_update_t trk_up;
@@ -113,6 +114,7 @@ module tb_recovery_out #(
       .mfin_valid_o    (mfin_valid),
       .mfin_ready_i    (mfin_ready),
       .mfin_o          (mfin),
+      .mfin_health_o   (mfin_health),
       .trk_lk_valid_o  (trk_lk_valid),
       .trk_lk_ready_i  (1'b1),
       .trk_lk_o        (trk_lk),
@@ -140,6 +142,7 @@ module tb_recovery_out #(
   int unsigned host_done;
   int unsigned member_done;
   int unsigned both_cycles;
+  int unsigned health_marks;
   int unsigned reports;
   bit fin_offer_open;
   bit mfin_offer_open;
@@ -165,6 +168,8 @@ module tb_recovery_out #(
     e.update = update;
     e.fin.ctx = member ? ctx_t'(HOST_CTX + $urandom_range(NUM_CTX - HOST_CTX - 1)) :
         ctx_t'($urandom_range(HOST_CTX - 1));
+    // Mark only member finishes that carry a decode outcome, as the block does
+    e.health = member && e.fin.status inside {StatusOk, StatusUncorrectable} && e.health;
     return e;
   endfunction
 
@@ -266,6 +271,12 @@ module tb_recovery_out #(
       // Handshakes
       if (accepted_valid && accepted_ready) take_report(accepted_ctx);
       if (fin_valid && fin_ready) take_finish(0, fin);
+      if (mfin_valid && mfin_ready && member_due.size() != 0) begin
+        if (mfin_health != sent[member_due[0]].entry.health)
+          tb_fail($sformatf("member finish of ctx %0d has health mark %0b, %0b pushed", mfin.ctx,
+                            mfin_health, sent[member_due[0]].entry.health));
+        if (mfin_health) health_marks++;
+      end
       if (mfin_valid && mfin_ready) take_finish(1, mfin);
       if (fin_valid && fin_ready && mfin_valid && mfin_ready) begin
         both_cycles++;
@@ -418,6 +429,8 @@ module tb_recovery_out #(
     end
     tb_check(both_cycles > 0, $sformatf("%0d cycles with a host and a member finish taken",
                                         both_cycles));
+    tb_check(health_marks > 0, $sformatf("%0d member finishes marked for a health event",
+                                         health_marks));
   endtask
 
   // Reset with finishes queued and held: nothing is offered afterwards
@@ -461,6 +474,7 @@ module tb_recovery_out #(
     host_done = 0;
     member_done = 0;
     both_cycles = 0;
+    health_marks = 0;
     reports = 0;
     open_all();
     if (!$value$plusargs("test=%s", test_name)) test_name = "both";

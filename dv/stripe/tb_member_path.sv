@@ -86,6 +86,9 @@ module tb_member_path #(
   finish_t fin;
   logic cpl_valid, cpl_ready;
   cpl_t cpl;
+  die_t cpl_die;
+  logic [RowAddrW-1:0] cpl_row;
+  logic [PageTypeW-1:0] cpl_page_type;
   logic [AxiIdW-1:0] awid;
   logic [AddrW-1:0] awaddr;
   logic [7:0] awlen;
@@ -185,6 +188,9 @@ module tb_member_path #(
       .cpl_valid_o (cpl_valid),
       .cpl_ready_i (cpl_ready),
       .cpl_o       (cpl),
+      .cpl_die_o   (cpl_die),
+      .cpl_row_o   (cpl_row),
+      .cpl_page_type_o(cpl_page_type),
       .awid_o      (awid),
       .awaddr_o    (awaddr),
       .awlen_o     (awlen),
@@ -500,7 +506,9 @@ module tb_member_path #(
           automatic tb_job j = job_by_ctx(verd.ctx);
           tb_check(j != null && verd.crc_ok && verd.write_ok, $sformatf(
                    "rebuilt payload verdict of ctx %0d", verd.ctx));
-          fin_queue.push_back('{ctx: verd.ctx, status: StatusOk, step: StepStripe, default: '0});
+          fin_queue.push_back('{ctx: verd.ctx, die: j.desc.die, row: j.desc.row,
+                                page_type: j.desc.page_type, status: StatusOk, step: StepStripe,
+                                default: '0});
         end
       end
       verd_ready <= chance(percent);
@@ -593,6 +601,10 @@ module tb_member_path #(
         foreach (jobs[i]) if (jobs[i].desc.tag == cpl.tag) j = jobs[i];
         tb_check(j != null && !j.done && cpl.status == StatusOk && cpl.step == StepStripe,
                  $sformatf("completion of tag %0h", cpl.tag));
+        if (j != null)
+          tb_check(cpl_die == j.desc.die && cpl_row == j.desc.row &&
+                   cpl_page_type == j.desc.page_type,
+                   $sformatf("block of the completion of tag %0h", cpl.tag));
         if (j != null) j.done = 1;
         completions++;
       end
