@@ -123,3 +123,58 @@ does about it and the test or run that covers it.
      - high
      - The encoder makes the payload's last beat itself whenever the data part does not reach it, that is when the data part is empty, ends on a beat boundary or leaves fewer than four bytes of its last beat.
      - Encoder unit tests ``random`` and ``boundary`` on ``enc_z48``, and top-level ``program_readback`` (``enc_z48`` on both builds)
+
+Media health review
+-------------------
+
+The media health monitor, which scores reads and asks for block refreshes,
+changed the architecture after the first release, so its plan went through
+the same review before its RTL was written. Each case below changed the plan.
+The tests named are top-level tests unless they say otherwise. Each runs on
+both builds, except ``throughput_health``, which runs on the enterprise build
+only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - H1
+     - Eight hot blocks fold to one set and are read in turn. A new entry that starts from zero makes every miss evict the newest entry, so four of the blocks never count past one sense and are never reported.
+     - high
+     - Each set keeps a floor, the largest count evicted from it since the last clear, and a new entry starts from the floor. A stored count is then an upper bound of the block's senses, so a READ_DISTURB request can come early but never late. ``HEALTH_STATUS.FLOOR`` shows the largest floor.
+     - ``health_hot_set``, which checks every block's request against the reference model
+   * - H2
+     - A cold block decodes once with a high score while the refresh queue is full. The request is dropped, and only the block's next decode could raise it again.
+     - high
+     - A request that finds the queue full is kept in its entry as pending, and a walk of the sets queues it when the queue has room. A pending entry is evicted only when all four ways of its set are pending, and the request is then counted in ``STAT_REFRESH_LOST``.
+     - ``health_held`` (port held through 24 requests, then a pending entry evicted) and ``health_refresh_bp``
+   * - H3
+     - An aged block's tracker entries hold offsets near -20. The block is erased and programmed again, its next read uses the stale offsets, and the score counts them as charge loss, so a fresh block is refreshed again and again.
+     - high
+     - An erase notification is also queued for the tracker, whose walk invalidates every entry with the erased die and block in cycles without a lookup or update.
+     - ``health_erase_tracker``, and the tracker unit tests ``erase_basic`` to ``erase_hazard``
+   * - H4
+     - An erase notification written while the monitor is disabled is dropped. The entry keeps its count and its requested bit, so the block's new data is never reported.
+     - high
+     - Erase events are applied whenever no sweep runs, whether the monitor is enabled or not.
+     - ``health_erase_disabled``
+   * - H5
+     - Software writes ``TRACKER_SPLIT`` at any time. After W changes from 10 to 11, the rows of one block count under another entry, so a disturbed block can take another full threshold of reads before its request.
+     - high
+     - The monitor keeps its own copy of W, loaded after reset and when a clear starts.
+     - ``health_split``
+   * - H6
+     - Sixty-four jobs read one block back to back. If an event waited three cycles for an earlier write of the same set, the sense FIFO would fill and the read issuer would wait on the monitor.
+     - medium
+     - The table forwards the set of an event still in its pipeline, so it takes one event a cycle whatever the sets.
+     - ``health_same_block`` (flash request rate within 5 % of the rate with the monitor disabled) and ``throughput_health`` (9 GB/s with the monitor enabled and the refresh port held low)
+   * - H7
+     - A stripe member stopped before a decode of its own ends UNCORRECTABLE, and a decode event for it adds the uncorrectable weight to a healthy block.
+     - medium
+     - A member makes a decode event only when recovery finishes it OK or UNCORRECTABLE from a decode result of its own and it was not told to stop. Recovery marks such a finish, and the top sends the event when stripe rebuild takes the finish.
+     - ``health_stripe`` (RTL only, because it reads the member events inside the top), and the finish queue unit test ``random``
