@@ -16,7 +16,7 @@
 #define KS_LDPC_ID_RESET                     0x4B534C44u
 
 #define KS_LDPC_VERSION_OFFSET               0x004u
-#define KS_LDPC_VERSION_RESET                0x00010001u
+#define KS_LDPC_VERSION_RESET                0x00010002u
 #define KS_LDPC_VERSION_MINOR_SHIFT          0u
 #define KS_LDPC_VERSION_MINOR_MASK           0x0000FFFFu
 #define KS_LDPC_VERSION_MAJOR_SHIFT          16u
@@ -43,14 +43,16 @@
 #define KS_LDPC_CAP1_NUM_SLOTS_MASK          0x03FF0000u
 
 #define KS_LDPC_CAP2_OFFSET                  0x010u
-#define KS_LDPC_CAP2_RESET_ENT               0x01100080u
-#define KS_LDPC_CAP2_RESET_CLI               0x01100020u
+#define KS_LDPC_CAP2_RESET_ENT               0x03100080u
+#define KS_LDPC_CAP2_RESET_CLI               0x03100020u
 #define KS_LDPC_CAP2_NUM_DIES_SHIFT          0u
 #define KS_LDPC_CAP2_NUM_DIES_MASK           0x000001FFu
 #define KS_LDPC_CAP2_PROFILES_SHIFT          16u
 #define KS_LDPC_CAP2_PROFILES_MASK           0x001F0000u
 #define KS_LDPC_CAP2_PROGRAM_SHIFT           24u
 #define KS_LDPC_CAP2_PROGRAM_MASK            0x01000000u
+#define KS_LDPC_CAP2_HEALTH_SHIFT            25u
+#define KS_LDPC_CAP2_HEALTH_MASK             0x02000000u
 
 /* Control and status */
 #define KS_LDPC_CONTROL_OFFSET               0x014u
@@ -259,6 +261,60 @@
 #define KS_LDPC_TRACKER_STATUS_BUSY_SHIFT    0u
 #define KS_LDPC_TRACKER_STATUS_BUSY_MASK     0x00000001u
 
+/* Media health monitor, a write of 1 to CLEAR sweeps the table */
+#define KS_LDPC_HEALTH_CTRL_OFFSET           0x0D0u
+#define KS_LDPC_HEALTH_CTRL_RESET            0x00000000u
+#define KS_LDPC_HEALTH_CTRL_ENABLE_SHIFT     0u
+#define KS_LDPC_HEALTH_CTRL_ENABLE_MASK      0x00000001u
+#define KS_LDPC_HEALTH_CTRL_CLEAR_SHIFT      1u
+#define KS_LDPC_HEALTH_CTRL_CLEAR_MASK       0x00000002u
+
+#define KS_LDPC_HEALTH_STATUS_OFFSET         0x0D4u
+#define KS_LDPC_HEALTH_STATUS_RESET          0x00000001u
+#define KS_LDPC_HEALTH_STATUS_SWEEP_SHIFT    0u
+#define KS_LDPC_HEALTH_STATUS_SWEEP_MASK     0x00000001u
+#define KS_LDPC_HEALTH_STATUS_WALK_SHIFT     1u
+#define KS_LDPC_HEALTH_STATUS_WALK_MASK      0x00000002u
+#define KS_LDPC_HEALTH_STATUS_FLOOR_SHIFT    8u
+#define KS_LDPC_HEALTH_STATUS_FLOOR_MASK     0x0FFFFF00u
+
+#define KS_LDPC_HEALTH_RD_THRESH_OFFSET      0x0D8u
+#define KS_LDPC_HEALTH_RD_THRESH_RESET       0x000186A0u
+#define KS_LDPC_HEALTH_RD_THRESH_SENSES_SHIFT 0u
+#define KS_LDPC_HEALTH_RD_THRESH_SENSES_MASK 0x000FFFFFu
+
+#define KS_LDPC_HEALTH_RET_THRESH_OFFSET     0x0DCu
+#define KS_LDPC_HEALTH_RET_THRESH_RESET      0x00000200u
+#define KS_LDPC_HEALTH_RET_THRESH_SCORE_SHIFT 0u
+#define KS_LDPC_HEALTH_RET_THRESH_SCORE_MASK 0x0000FFFFu
+
+/* Step weight of step k is byte k % 4 of HEALTH_STEP_W0 for k = 0 to 3 and of
+ * HEALTH_STEP_W1 for k = 4 to 7 */
+#define KS_LDPC_HEALTH_STEP_W0_OFFSET        0x0E0u
+#define KS_LDPC_HEALTH_STEP_W0_RESET         0x30201000u
+#define KS_LDPC_HEALTH_STEP_W1_OFFSET        0x0E4u
+#define KS_LDPC_HEALTH_STEP_W1_RESET         0xFFC08060u
+#define KS_LDPC_HEALTH_STEP_W_FIELD_MASK     0xFFu
+
+#define KS_LDPC_HEALTH_TERM_W_OFFSET         0x0E8u
+#define KS_LDPC_HEALTH_TERM_W_RESET          0xFF040810u
+#define KS_LDPC_HEALTH_TERM_W_CORR_SHIFT     0u
+#define KS_LDPC_HEALTH_TERM_W_CORR_MASK      0x000000FFu
+#define KS_LDPC_HEALTH_TERM_W_ITER_SHIFT     8u
+#define KS_LDPC_HEALTH_TERM_W_ITER_MASK      0x0000FF00u
+#define KS_LDPC_HEALTH_TERM_W_NEG_SHIFT      16u
+#define KS_LDPC_HEALTH_TERM_W_NEG_MASK       0x00FF0000u
+#define KS_LDPC_HEALTH_TERM_W_UNC_SHIFT      24u
+#define KS_LDPC_HEALTH_TERM_W_UNC_MASK       0xFF000000u
+
+/* Erase notification, a die of NUM_DIES or more is refused */
+#define KS_LDPC_HEALTH_ERASE_OFFSET          0x0ECu
+#define KS_LDPC_HEALTH_ERASE_RESET           0x00000000u
+#define KS_LDPC_HEALTH_ERASE_DIE_SHIFT       0u
+#define KS_LDPC_HEALTH_ERASE_DIE_MASK        0x0000007Fu
+#define KS_LDPC_HEALTH_ERASE_BLOCK_SHIFT     8u
+#define KS_LDPC_HEALTH_ERASE_BLOCK_MASK      0xFFFFFF00u
+
 /* Retry table, entry e of page type p is register 8p + e, offset i in byte i */
 #define KS_LDPC_RETRY_TABLE_OFFSET           0x100u
 #define KS_LDPC_RETRY_TABLE_RESET            0x00000000u
@@ -323,6 +379,16 @@
 #define KS_LDPC_STAT_PROG_CPL_RESET          0x00000000u
 #define KS_LDPC_STAT_PROG_CPL_COUNT          3u
 
+/* Health monitor counters, STAT_REFRESH_LOST a sum */
+#define KS_LDPC_STAT_REFRESH_RD_OFFSET       0x380u
+#define KS_LDPC_STAT_REFRESH_RD_RESET        0x00000000u
+#define KS_LDPC_STAT_REFRESH_RET_OFFSET      0x384u
+#define KS_LDPC_STAT_REFRESH_RET_RESET       0x00000000u
+#define KS_LDPC_STAT_REFRESH_LOST_OFFSET     0x388u
+#define KS_LDPC_STAT_REFRESH_LOST_RESET      0x00000000u
+#define KS_LDPC_STAT_ERASES_OFFSET           0x38Cu
+#define KS_LDPC_STAT_ERASES_RESET            0x00000000u
+
 /* A write of 1 to ALL clears every counter */
 #define KS_LDPC_STAT_CLEAR_OFFSET            0x3F0u
 #define KS_LDPC_STAT_CLEAR_RESET             0x00000000u
@@ -384,6 +450,10 @@
 #define KS_LDPC_PROG_STATUS_OK               0u
 #define KS_LDPC_PROG_STATUS_DESC_ERROR       1u
 #define KS_LDPC_PROG_STATUS_READ_ERROR       2u
+
+/* Reason of a refresh request */
+#define KS_LDPC_REFRESH_REASON_READ_DISTURB  0u
+#define KS_LDPC_REFRESH_REASON_RETENTION     1u
 
 /* Recovery step of a completion */
 #define KS_LDPC_CPL_STEP_FIRST_READ          0u

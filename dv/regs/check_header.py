@@ -26,6 +26,7 @@ CONSTANT_GROUPS = [
     ("KS_LDPC_CPL_STEP_", ["Step"]),
     ("KS_LDPC_DESC_CAUSE_", ["DescBad", "Desc"]),
     ("KS_LDPC_PROG_STATUS_", ["Prog"]),
+    ("KS_LDPC_REFRESH_REASON_", ["Reason"]),
 ]
 
 

@@ -16,15 +16,15 @@ module tb_regs_header;
   parameter int unsigned NUM_DIES = 128;
 
   localparam longint unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned NumCounters = 26;
+  localparam int unsigned NumCounters = 30;
   localparam logic [31:0] StatMax = 32'hFFFF_FFFF;
   localparam int unsigned ProfileSource = 2;
   localparam int unsigned EncoderSource = 6;
   localparam int unsigned LogDepth = 32;
 
   // Figures of the register map in the specification
-  localparam logic [31:0] SpecVersion = 32'h0001_0001;
-  localparam logic [31:0] SpecCap2 = 32'h0100_0000 | (32'd16 << 16) | 32'(NUM_DIES);
+  localparam logic [31:0] SpecVersion = 32'h0001_0002;
+  localparam logic [31:0] SpecCap2 = 32'h0300_0000 | (32'd16 << 16) | 32'(NUM_DIES);
   localparam logic [11:0] SpecProfEncodable = 12'h054;
   localparam logic [31:0] SpecEncodableMask = 32'h0000_FFFF;
   localparam logic [11:0] SpecStatProgCpl = 12'h370;
@@ -34,6 +34,45 @@ module tb_regs_header;
   localparam logic [31:0] SpecProgramMask = 32'h0008_0000;
   localparam int unsigned SpecCauseNotEncodable = 5;
   localparam logic [31:0] SpecRrespMask = 32'h0003_0000;
+
+  // Figures of the health registers in the specification
+  localparam int unsigned SweepCycles = 1024 + 8;
+  localparam logic [11:0] SpecHealthCtrl = 12'h0D0;
+  localparam logic [11:0] SpecHealthStatus = 12'h0D4;
+  localparam logic [11:0] SpecHealthRdThresh = 12'h0D8;
+  localparam logic [11:0] SpecHealthRetThresh = 12'h0DC;
+  localparam logic [11:0] SpecHealthStepW0 = 12'h0E0;
+  localparam logic [11:0] SpecHealthStepW1 = 12'h0E4;
+  localparam logic [11:0] SpecHealthTermW = 12'h0E8;
+  localparam logic [11:0] SpecHealthErase = 12'h0EC;
+  localparam logic [11:0] SpecStatRefreshRd = 12'h380;
+  localparam int unsigned NumHealthWords = 6;
+  localparam logic [11:0] HealthWordAddr[NumHealthWords] = '{
+      SpecHealthCtrl,
+      SpecHealthRdThresh,
+      SpecHealthRetThresh,
+      SpecHealthStepW0,
+      SpecHealthStepW1,
+      SpecHealthTermW
+  };
+  localparam logic [31:0] HealthWordReset[NumHealthWords] = '{
+      32'h0000_0000,
+      32'h0001_86A0,
+      32'h0000_0200,
+      32'h3020_1000,
+      32'hFFC0_8060,
+      32'hFF04_0810
+  };
+  localparam logic [31:0] HealthWordMask[NumHealthWords] = '{
+      32'h0000_0001,
+      32'h000F_FFFF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
+  };
+  localparam logic [31:0] SpecHealthStatusReset = 32'h0000_0001;
+  localparam logic [31:0] SpecClearBit = 32'h0000_0002;
 
   // Compare one header constant with its ks_pkg value
   function automatic void check_constant(input string name, input logic [31:0] rtl,
@@ -85,6 +124,13 @@ module tb_regs_header;
   trk_cfg_t trk_cfg;
   logic trk_clear;
   logic trk_busy = 1'b0;
+  health_cfg_t health_cfg;
+  logic health_clear;
+  health_status_t health_status;
+  logic walk_busy = 1'b0;
+  logic erase_valid;
+  logic erase_ready = 1'b1;
+  health_erase_t erase;
   stat_evt_t stat = '0;
   status_t status;
   logic prof_req_valid;
@@ -145,6 +191,13 @@ module tb_regs_header;
       .status_i        (status),
       .trk_busy_i      (trk_busy),
       .stat_i          (stat),
+      .health_cfg_o    (health_cfg),
+      .health_clear_o  (health_clear),
+      .health_status_i (health_status),
+      .walk_busy_i     (walk_busy),
+      .erase_valid_o   (erase_valid),
+      .erase_ready_i   (erase_ready),
+      .erase_o         (erase),
       .prof_req_valid_o(prof_req_valid),
       .prof_req_o      (prof_req),
       .prof_rsp_valid_i(prof_rsp_valid),
@@ -158,20 +211,20 @@ module tb_regs_header;
       .MAX_Z        (MAX_Z),
       .NUM_MAP_PORTS(NUM_HARD_DEC + 1)
   ) u_profile (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .reg_req_valid_i   (prof_req_valid),
-      .reg_req_i         (prof_req),
-      .reg_rsp_valid_o   (prof_rsp_valid),
-      .reg_rsp_o         (prof_rsp),
-      .acq_valid_i       (1'b0),
-      .acq_ready_o       (),
-      .acq_profile_i     ('0),
-      .acq_rsp_valid_o   (),
-      .acq_rsp_o         (),
-      .rel_valid_i       (1'b0),
-      .rel_ready_o       (),
-      .rel_profile_i     ('0),
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .reg_req_valid_i    (prof_req_valid),
+      .reg_req_i          (prof_req),
+      .reg_rsp_valid_o    (prof_rsp_valid),
+      .reg_rsp_o          (prof_rsp),
+      .acq_valid_i        (1'b0),
+      .acq_ready_o        (),
+      .acq_profile_i      ('0),
+      .acq_rsp_valid_o    (),
+      .acq_rsp_o          (),
+      .rel_valid_i        (1'b0),
+      .rel_ready_o        (),
+      .rel_profile_i      ('0),
       .enc_acq_valid_i    (1'b0),
       .enc_acq_ready_o    (),
       .enc_acq_profile_i  ('0),
@@ -180,32 +233,34 @@ module tb_regs_header;
       .enc_rel_valid_i    (1'b0),
       .enc_rel_ready_o    (),
       .enc_rel_profile_i  ('0),
-      .map_req_valid_i   ('0),
-      .map_req_ready_o   (),
-      .map_req_profile_i ('0),
-      .map_valid_o       (),
-      .map_ready_i       ('0),
-      .map_o             (),
-      .list_req_valid_i  (1'b0),
-      .list_req_ready_o  (),
-      .list_req_profile_i('0),
-      .list_valid_o      (),
-      .list_ready_i      (1'b0),
-      .list_o            (),
-      .llr_req_valid_i   (1'b0),
-      .llr_req_ready_o   (),
-      .llr_req_i         ('0),
-      .llr_rsp_valid_o   (),
-      .llr_rsp_o         (),
-      .inval_valid_o     (),
-      .inval_profile_o   (),
-      .err_valid_o       (prof_err_valid),
-      .err_o             (prof_err)
+      .map_req_valid_i    ('0),
+      .map_req_ready_o    (),
+      .map_req_profile_i  ('0),
+      .map_valid_o        (),
+      .map_ready_i        ('0),
+      .map_o              (),
+      .list_req_valid_i   (1'b0),
+      .list_req_ready_o   (),
+      .list_req_profile_i ('0),
+      .list_valid_o       (),
+      .list_ready_i       (1'b0),
+      .list_o             (),
+      .llr_req_valid_i    (1'b0),
+      .llr_req_ready_o    (),
+      .llr_req_i          ('0),
+      .llr_rsp_valid_o    (),
+      .llr_rsp_o          (),
+      .inval_valid_o      (),
+      .inval_profile_o    (),
+      .err_valid_o        (prof_err_valid),
+      .err_o              (prof_err)
   );
 
   // Run one access from a falling edge, with the setup phase in the current
   // cycle. The transfer ends in the cycle whose pready_o is seen high.
   longint unsigned ready_cycle;
+  health_cfg_t health_at_ready;
+  health_cfg_t health_before_ready;
 
   task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
                      output logic [31:0] rdata, output bit error);
@@ -216,11 +271,14 @@ module tb_regs_header;
     pwdata = wdata;
     @(negedge clk);
     penable = 1'b1;
+    health_before_ready = health_cfg;
     @(negedge clk);
     while (!pready) begin
+      health_before_ready = health_cfg;
       @(negedge clk);
     end
     ready_cycle = cycle;
+    health_at_ready = health_cfg;
     rdata = prdata;
     error = pslverr;
 
@@ -276,26 +334,30 @@ module tb_regs_header;
     rec_cfg_t rec_before;
     soft_cfg_t soft_before;
     trk_cfg_t trk_before;
+    health_cfg_t health_before;
     old_value = '0;
     if (code != KS_LDPC_ERR_APB_UNMAPPED) begin
       apb(1'b0, addr, '0, old_value, error);
     end
-    rec_before  = rec_cfg;
+    rec_before = rec_cfg;
     soft_before = soft_cfg;
-    trk_before  = trk_cfg;
+    trk_before = trk_cfg;
+    health_before = health_cfg;
     apb(1'b1, addr, data, rdata, error);
     tb_check(error, $sformatf("%s: write of 0x%08h to 0x%03h refused", what, data, addr));
     expect_log(code, code == KS_LDPC_ERR_APB_UNMAPPED ? {11'b0, 1'b1, addr} : {12'b0, addr}, what);
     if (code != KS_LDPC_ERR_APB_UNMAPPED) begin
       expect_read(addr, old_value, {what, ", value kept"});
     end
-    tb_check(rec_cfg == rec_before && soft_cfg == soft_before && trk_cfg == trk_before, $sformatf(
-             "%s: settings unchanged", what));
+    tb_check(
+        rec_cfg == rec_before && soft_cfg == soft_before && trk_cfg == trk_before &&
+             health_cfg == health_before,
+        $sformatf("%s: settings unchanged", what));
   endtask
 
   // Statistics events and their reference counts, indexed like the header
-  // registers: STAT_CPL[0..5], STAT_STEP[0..6], READS to TIMEOUTS, then
-  // STAT_PROG_CPL[0..2]
+  // registers: STAT_CPL[0..5], STAT_STEP[0..6], READS to TIMEOUTS,
+  // STAT_PROG_CPL[0..2], then REFRESH_RD, REFRESH_RET, REFRESH_LOST and ERASES
   typedef enum int {
     EvNone,
     EvRandom,
@@ -308,7 +370,8 @@ module tb_regs_header;
   localparam int unsigned StepIdx = 6;
   localparam int unsigned ReadsIdx = 13;
   localparam int unsigned ProgIdx = 23;
-  localparam int unsigned NumKinds = 17;
+  localparam int unsigned HealthIdx = 26;
+  localparam int unsigned NumKinds = 21;
 
   ev_mode_e ev_mode = EvNone;
   bit ev_limited = 1'b0;
@@ -322,7 +385,9 @@ module tb_regs_header;
   int unsigned events = 0;
 
   function automatic logic [ApbAddrW-1:0] counter_addr(input int unsigned k);
-    if (k >= ProgIdx) begin
+    if (k >= HealthIdx) begin
+      return ApbAddrW'(SpecStatRefreshRd + 4 * (k - HealthIdx));
+    end else if (k >= ProgIdx) begin
       return ApbAddrW'(KS_LDPC_STAT_PROG_CPL_OFFSET + 4 * (k - ProgIdx));
     end else if (k < StepIdx) begin
       return ApbAddrW'(KS_LDPC_STAT_CPL_OFFSET + 4 * k);
@@ -354,6 +419,10 @@ module tb_regs_header;
     if (e.prog_cpl && int'(e.prog_status) < SpecProgStatuses) begin
       add[ProgIdx+int'(e.prog_status)] = 1;
     end
+    add[HealthIdx+0] = e.refresh && e.refresh_reason == ReasonReadDisturb;
+    add[HealthIdx+1] = e.refresh && e.refresh_reason == ReasonRetention;
+    add[HealthIdx+2] = e.refresh_lost;
+    add[HealthIdx+3] = e.erase;
   endfunction
 
   function automatic stat_evt_t make_event();
@@ -378,6 +447,10 @@ module tb_regs_header;
         e.read_timeout = $urandom_range(0, 99) < ev_pct;
         e.prog_cpl = $urandom_range(0, 99) < ev_pct;
         e.prog_status = prog_status_e'($urandom_range(0, SpecProgStatuses - 1));
+        e.refresh = $urandom_range(0, 99) < ev_pct;
+        e.refresh_reason = refresh_reason_e'($urandom_range(0, 1));
+        e.refresh_lost = $urandom_range(0, 99) < ev_pct ? 13'($urandom()) : '0;
+        e.erase = $urandom_range(0, 99) < ev_pct;
       end
       EvAll: begin
         e = '1;
@@ -388,6 +461,7 @@ module tb_regs_header;
         e.soft_dec = cycle % 2 == 1;
         e.iterations = 8'(cycle);
         e.corrected = 16'(cycle * 7);
+        e.refresh_reason = refresh_reason_e'(cycle % 2);
       end
       EvHardMax, EvSoftMax: begin
         e.hard_dec   = ev_mode == EvHardMax;
@@ -415,10 +489,16 @@ module tb_regs_header;
             11: e.tracker_hit = 1'b1;
             12: e.tracker_miss = 1'b1;
             13: e.read_timeout = 1'b1;
-            default: begin
+            14, 15, 16: begin
               e.prog_cpl = 1'b1;
               e.prog_status = prog_status_e'(ev_kind - 14);
             end
+            17, 18: begin
+              e.refresh = 1'b1;
+              e.refresh_reason = refresh_reason_e'(ev_kind - 17);
+            end
+            19: e.refresh_lost = 13'($urandom_range(1, 8191));
+            default: e.erase = 1'b1;
           endcase
         end
       end
@@ -499,6 +579,153 @@ module tb_regs_header;
     clear_last = rst_n && trk_clear;
   end
 
+  // Monitor status, from a model of the sweep or forced by a test
+  bit sweep_auto = 1'b1;
+  bit status_random = 1'b0;
+  logic sweep_model;
+  int unsigned sweep_left;
+  logic sweep_forced = 1'b0;
+  logic [SenseCountW-1:0] floor_value = '0;
+  logic [31:0] status_ring[256];
+
+  assign health_status = '{
+          sweep_busy: sweep_auto ? sweep_model : sweep_forced,
+          floor_max: floor_value
+      };
+
+  // Sweep after reset and after every clear pulse
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_model <= 1'b1;
+      sweep_left  <= SweepCycles - 1;
+    end else if (health_clear) begin
+      sweep_model <= 1'b1;
+      sweep_left  <= SweepCycles - 1;
+    end else if (sweep_left != 0) begin
+      sweep_left <= sweep_left - 1;
+    end else begin
+      sweep_model <= 1'b0;
+    end
+  end
+
+  // Change every status field each cycle when asked
+  always @(negedge clk) begin
+    if (status_random) begin
+      sweep_forced = chance(50);
+      walk_busy = chance(50);
+      floor_value = chance(20) ? '1 : SenseCountW'($urandom());
+    end
+  end
+
+  // Keep the HEALTH_STATUS word of each recent cycle as the flops see it
+  always @(posedge clk) begin
+    status_ring[cycle%256] = {4'b0, floor_value, 6'b0, walk_busy, health_status.sweep_busy};
+  end
+
+  function automatic logic [31:0] status_at(input longint unsigned at);
+    return status_ring[at%256];
+  endfunction
+
+  // First cycle of each APB access phase
+  longint unsigned access_start = 0;
+  bit in_access = 1'b0;
+
+  always @(posedge clk) begin
+    if (psel && penable && !in_access) begin
+      access_start = cycle;
+    end
+    in_access = psel && penable;
+  end
+
+  // Count the health clear pulses
+  int unsigned health_pulses = 0;
+  longint unsigned health_pulse_cycle = 0;
+  bit health_clear_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && health_clear) begin
+      health_pulses++;
+      health_pulse_cycle = cycle;
+      tb_check(!health_clear_last, "health_clear_o is a one-cycle pulse");
+    end
+    health_clear_last = rst_n && health_clear;
+  end
+
+  // Record every erase transfer with its first valid cycle
+  typedef struct {
+    health_erase_t   value;
+    longint unsigned start;
+    longint unsigned taken;
+  } erase_record_t;
+
+  erase_record_t erase_taken[$];
+  bit erase_active = 1'b0;
+  longint unsigned erase_start = 0;
+  health_erase_t erase_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      erase_active = 1'b0;
+    end else if (erase_valid) begin
+      if (!erase_active) begin
+        erase_active = 1'b1;
+        erase_start  = cycle;
+        erase_first  = erase;
+      end else if (erase !== erase_first) begin
+        tb_fail("erase_o held while erase_ready_i is low");
+      end
+      if (erase_ready) begin
+        erase_taken.push_back('{value: erase, start: erase_start, taken: cycle});
+        erase_active = 1'b0;
+      end
+    end else if (erase_active) begin
+      tb_fail("erase_valid_o held until its transfer");
+      erase_active = 1'b0;
+    end
+  end
+
+  // Hold erase_ready_i low for the first erase_stall cycles of each erase,
+  // and toggle it at random while no erase is offered
+  int unsigned erase_stall = 0;
+  int unsigned stall_done = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n || !erase_valid) begin
+      stall_done  = 0;
+      erase_ready = chance(50);
+    end else if (stall_done < erase_stall) begin
+      erase_ready = 1'b0;
+      stall_done++;
+    end else begin
+      erase_ready = 1'b1;
+    end
+  end
+
+  // Health register words as the specification lays them out
+  logic [31:0] health_words[NumHealthWords];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      health_words = HealthWordReset;
+    end
+  end
+
+  function automatic health_cfg_t cfg_from_words(input logic [31:0] words[NumHealthWords]);
+    health_cfg_t value;
+    value.enable = words[0][0];
+    value.rd_thresh = words[1][19:0];
+    value.ret_thresh = words[2][15:0];
+    for (int unsigned k = 0; k < 4; k++) begin
+      value.step_weight[k]   = words[3][8*k+:8];
+      value.step_weight[k+4] = words[4][8*k+:8];
+    end
+    value.corr_weight = words[5][7:0];
+    value.iter_weight = words[5][15:8];
+    value.neg_weight  = words[5][23:16];
+    value.unc_weight  = words[5][31:24];
+    return value;
+  endfunction
+
   // Read every register of the header and compare with its reset value
   task automatic check_reset_values(input string what);
     for (int unsigned i = 0; i < NumRegs; i++) begin
@@ -533,6 +760,8 @@ module tb_regs_header;
               trk_cfg.wl_bits == 5'(KS_LDPC_TRACKER_SPLIT_RESET) &&
               trk_cfg.group_shift == 5'(KS_LDPC_TRACKER_SPLIT_RESET >> 8) && !trk_clear,
         "trk_cfg_o at reset");
+    tb_check(health_cfg == cfg_from_words(HealthWordReset) && !health_clear && !erase_valid,
+             "health_cfg_o at reset, no clear and no erase");
   endtask
 
   // Write legal values to every new register and read them back
@@ -648,7 +877,7 @@ module tb_regs_header;
   task automatic test_refusals();
     logic [31:0] data;
     bit error;
-    logic [ApbAddrW-1:0] unmapped[17] = '{
+    logic [ApbAddrW-1:0] unmapped[20] = '{
         12'h058,
         12'h05C,
         12'h0B8,
@@ -662,7 +891,10 @@ module tb_regs_header;
         12'h36C,
         12'h372,
         12'h37C,
-        12'h380,
+        12'h390,
+        12'h3A0,
+        12'h0D2,
+        12'h0F0,
         12'h3EC,
         12'h3F4,
         12'h3F2
@@ -743,6 +975,8 @@ module tb_regs_header;
     end
     check_constant("CAP2 PROGRAM field", KS_LDPC_CAP2_PROGRAM_MASK, 32'h0100_0000);
     check_constant("CAP2 PROGRAM shift", KS_LDPC_CAP2_PROGRAM_SHIFT, 24);
+    check_constant("CAP2 HEALTH field", KS_LDPC_CAP2_HEALTH_MASK, 32'h0200_0000);
+    check_constant("CAP2 HEALTH shift", KS_LDPC_CAP2_HEALTH_SHIFT, 25);
     check_constant("PROF_ENCODABLE offset", KS_LDPC_PROF_ENCODABLE_OFFSET, 32'(SpecProfEncodable));
     check_constant("PROF_ENCODABLE field", KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK,
                    SpecEncodableMask);
@@ -750,10 +984,8 @@ module tb_regs_header;
     check_constant("STAT_PROG_CPL count", KS_LDPC_STAT_PROG_CPL_COUNT, SpecProgStatuses);
     check_constant("ErrProgRead code", KS_LDPC_ERR_PROG_READ, 32'(SpecErrProgRead));
     check_constant("ErrDescriptor cause field", KS_LDPC_DESC_INFO_CAUSE_MASK, SpecCauseMask);
-    check_constant("ErrDescriptor program field", KS_LDPC_DESC_INFO_PROGRAM_MASK,
-                   SpecProgramMask);
-    check_constant("cause not encodable", KS_LDPC_DESC_CAUSE_NOT_ENCODABLE,
-                   SpecCauseNotEncodable);
+    check_constant("ErrDescriptor program field", KS_LDPC_DESC_INFO_PROGRAM_MASK, SpecProgramMask);
+    check_constant("cause not encodable", KS_LDPC_DESC_CAUSE_NOT_ENCODABLE, SpecCauseNotEncodable);
     check_constant("ErrProgRead rresp field", KS_LDPC_PROG_READ_INFO_RRESP_MASK, SpecRrespMask);
     check_constant("program status READ_ERROR", KS_LDPC_PROG_STATUS_READ_ERROR,
                    SpecProgStatuses - 1);
@@ -811,11 +1043,12 @@ module tb_regs_header;
     load_profile(4, 3, 4, 32, entries);
     reg_write(KS_LDPC_PROF_CMD_OFFSET, commit);
     expect_read(KS_LDPC_PROF_VALID_OFFSET, put(
-                (1 << 9) | (1 << 4), KS_LDPC_PROF_VALID_VALID_MASK, KS_LDPC_PROF_VALID_VALID_SHIFT
-                ), "PROF_VALID after two loads");
-    expect_read(KS_LDPC_PROF_ENCODABLE_OFFSET, put(
-                1 << 9, KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK,
-                KS_LDPC_PROF_ENCODABLE_ENCODABLE_SHIFT), "PROF_ENCODABLE of profile 9 only");
+                (1 << 9) | (1 << 4), KS_LDPC_PROF_VALID_VALID_MASK, KS_LDPC_PROF_VALID_VALID_SHIFT),
+                "PROF_VALID after two loads");
+    expect_read(
+        KS_LDPC_PROF_ENCODABLE_OFFSET, put(
+        1 << 9, KS_LDPC_PROF_ENCODABLE_ENCODABLE_MASK, KS_LDPC_PROF_ENCODABLE_ENCODABLE_SHIFT),
+        "PROF_ENCODABLE of profile 9 only");
 
     // Reopen the encodable profile, then abort the load
     entries.delete();
@@ -952,10 +1185,21 @@ module tb_regs_header;
         // Log the encoder's own kinds of entry as source 6
         src_err[EncoderSource] = '{
             code: err_code_e'(KS_LDPC_ERR_DESCRIPTOR),
-            info: ErrInfoW'(put(
-                32'h1234, KS_LDPC_DESC_INFO_TAG_MASK, KS_LDPC_DESC_INFO_TAG_SHIFT) | put(
-                KS_LDPC_DESC_CAUSE_NOT_ENCODABLE, KS_LDPC_DESC_INFO_CAUSE_MASK,
-                KS_LDPC_DESC_INFO_CAUSE_SHIFT) | KS_LDPC_DESC_INFO_PROGRAM_MASK)
+            info:
+            ErrInfoW
+            '(
+            put
+            (
+                32'h1234, KS_LDPC_DESC_INFO_TAG_MASK, KS_LDPC_DESC_INFO_TAG_SHIFT
+            ) |
+            put
+            (
+                KS_LDPC_DESC_CAUSE_NOT_ENCODABLE,
+                KS_LDPC_DESC_INFO_CAUSE_MASK,
+                KS_LDPC_DESC_INFO_CAUSE_SHIFT
+            ) |
+            KS_LDPC_DESC_INFO_PROGRAM_MASK
+            )
         };
         @(negedge clk);
         src_valid = '0;
@@ -1033,6 +1277,362 @@ module tb_regs_header;
     check_reset_ports();
   endtask
 
+  // Health register figures of the header against the specification
+  task automatic test_health_figures();
+    $display("[%0d] health registers of the header against the specification", cycle);
+    check_constant("HEALTH_CTRL offset", KS_LDPC_HEALTH_CTRL_OFFSET, 32'(SpecHealthCtrl));
+    check_constant("HEALTH_STATUS offset", KS_LDPC_HEALTH_STATUS_OFFSET, 32'(SpecHealthStatus));
+    check_constant("HEALTH_RD_THRESH offset", KS_LDPC_HEALTH_RD_THRESH_OFFSET,
+                   32'(SpecHealthRdThresh));
+    check_constant("HEALTH_RET_THRESH offset", KS_LDPC_HEALTH_RET_THRESH_OFFSET,
+                   32'(SpecHealthRetThresh));
+    check_constant("HEALTH_STEP_W0 offset", KS_LDPC_HEALTH_STEP_W0_OFFSET, 32'(SpecHealthStepW0));
+    check_constant("HEALTH_STEP_W1 offset", KS_LDPC_HEALTH_STEP_W1_OFFSET, 32'(SpecHealthStepW1));
+    check_constant("HEALTH_TERM_W offset", KS_LDPC_HEALTH_TERM_W_OFFSET, 32'(SpecHealthTermW));
+    check_constant("HEALTH_ERASE offset", KS_LDPC_HEALTH_ERASE_OFFSET, 32'(SpecHealthErase));
+    check_constant("HEALTH_CTRL reset", KS_LDPC_HEALTH_CTRL_RESET, HealthWordReset[0]);
+    check_constant("HEALTH_RD_THRESH reset", KS_LDPC_HEALTH_RD_THRESH_RESET, HealthWordReset[1]);
+    check_constant("HEALTH_RET_THRESH reset", KS_LDPC_HEALTH_RET_THRESH_RESET, HealthWordReset[2]);
+    check_constant("HEALTH_STEP_W0 reset", KS_LDPC_HEALTH_STEP_W0_RESET, HealthWordReset[3]);
+    check_constant("HEALTH_STEP_W1 reset", KS_LDPC_HEALTH_STEP_W1_RESET, HealthWordReset[4]);
+    check_constant("HEALTH_TERM_W reset", KS_LDPC_HEALTH_TERM_W_RESET, HealthWordReset[5]);
+    check_constant("HEALTH_STATUS reset", KS_LDPC_HEALTH_STATUS_RESET, SpecHealthStatusReset);
+    check_constant("HEALTH_CTRL CLEAR", KS_LDPC_HEALTH_CTRL_CLEAR_MASK, SpecClearBit);
+    check_constant("HEALTH_RD_THRESH field", KS_LDPC_HEALTH_RD_THRESH_SENSES_MASK,
+                   HealthWordMask[1]);
+    check_constant("HEALTH_RET_THRESH field", KS_LDPC_HEALTH_RET_THRESH_SCORE_MASK,
+                   HealthWordMask[2]);
+    check_constant("HEALTH_STATUS FLOOR field", KS_LDPC_HEALTH_STATUS_FLOOR_MASK, 32'h0FFF_FF00);
+    check_constant("HEALTH_STATUS WALK field", KS_LDPC_HEALTH_STATUS_WALK_MASK, 32'h0000_0002);
+    check_constant("HEALTH_ERASE DIE field", KS_LDPC_HEALTH_ERASE_DIE_MASK, 32'h0000_007F);
+    check_constant("HEALTH_ERASE BLOCK field", KS_LDPC_HEALTH_ERASE_BLOCK_MASK, 32'hFFFF_FF00);
+    check_constant("HEALTH_TERM_W UNC field", KS_LDPC_HEALTH_TERM_W_UNC_MASK, 32'hFF00_0000);
+    check_constant("STAT_REFRESH_RD offset", KS_LDPC_STAT_REFRESH_RD_OFFSET,
+                   32'(SpecStatRefreshRd));
+    check_constant("STAT_ERASES offset", KS_LDPC_STAT_ERASES_OFFSET, 32'(SpecStatRefreshRd) + 12);
+  endtask
+
+  // Write one health word and check its read-back and the port in the pulse cycle
+  task automatic write_health_word(input int unsigned index, input logic [31:0] value,
+                                   input bit pulse_expected, input string what);
+    logic [31:0] rdata;
+    bit error;
+    health_cfg_t old_cfg;
+    int unsigned pulses;
+    cfg_t cfg_before;
+    rec_cfg_t rec_before;
+    trk_cfg_t trk_before;
+
+    old_cfg = cfg_from_words(health_words);
+    pulses = health_pulses;
+    cfg_before = cfg;
+    rec_before = rec_cfg;
+    trk_before = trk_cfg;
+    apb(1'b1, HealthWordAddr[index], value, rdata, error);
+    health_words[index] = value & HealthWordMask[index];
+    tb_check(!error, $sformatf("%s: write of 0x%08h accepted", what, value));
+    tb_check(ready_cycle == access_start + 2, $sformatf("%s: two wait states", what));
+    tb_check(health_before_ready == old_cfg, $sformatf(
+             "%s: health_cfg_o unchanged before pready_o", what));
+    tb_check(health_at_ready == cfg_from_words(health_words), $sformatf(
+             "%s: health_cfg_o in the pready_o cycle", what));
+    tb_check(cfg == cfg_before && rec_cfg == rec_before && trk_cfg == trk_before, $sformatf(
+             "%s: other settings unchanged", what));
+    if (pulse_expected) begin
+      tb_check(health_pulses == pulses + 1 && health_pulse_cycle == ready_cycle, $sformatf(
+               "%s: one clear pulse in the pready_o cycle", what));
+    end else begin
+      tb_check(health_pulses == pulses, $sformatf("%s: no clear pulse", what));
+    end
+  endtask
+
+  // Read-back, reserved bits and the settings port of every health word
+  task automatic test_health_readback();
+    $display("[%0d] health registers: read-back, reserved bits and health_cfg_o", cycle);
+    sweep_auto   = 1'b0;
+    sweep_forced = 1'b1;
+    for (int unsigned round = 0; round < 24; round++) begin
+      for (int unsigned index = 0; index < NumHealthWords; index++) begin
+        logic [31:0] value;
+        value = round == 0 ? '0 : round == 1 ? '1 : $urandom();
+        write_health_word(index, value, 1'b0, $sformatf(
+                          "health word 0x%03h round %0d", HealthWordAddr[index], round));
+        expect_read(HealthWordAddr[index], health_words[index], "read-back with reserved bits 0");
+      end
+    end
+    for (int unsigned index = 0; index < NumHealthWords; index++) begin
+      write_health_word(index, HealthWordReset[index], 1'b0, "health word back to reset");
+    end
+
+    // Read the write-only erase register and refuse a status write
+    begin
+      int unsigned taken;
+      taken = erase_taken.size();
+      expect_read(SpecHealthErase, '0, "HEALTH_ERASE reads 0");
+      tb_check(erase_taken.size() == taken && !erase_valid,
+               "a read of HEALTH_ERASE erases nothing");
+      expect_refused(SpecHealthStatus, 32'hFFFF_FFFF, KS_LDPC_ERR_APB_READ_ONLY,
+                     "HEALTH_STATUS write");
+      tb_check(erase_taken.size() == taken, "refused status write erases nothing");
+    end
+    sweep_auto = 1'b1;
+  endtask
+
+  // HEALTH_STATUS reads the flags of the decode cycle, the cycle before pready_o
+  task automatic test_health_status();
+    logic [31:0] data;
+    $display("[%0d] HEALTH_STATUS fields", cycle);
+    sweep_auto = 1'b0;
+    for (int unsigned k = 0; k < 8; k++) begin
+      sweep_forced = k[0];
+      walk_busy = k[1];
+      floor_value = k[2] ? '1 : SenseCountW'(20'h5A5A5);
+      reg_read(SpecHealthStatus, data);
+      tb_check(data == {4'b0, floor_value, 6'b0, walk_busy, sweep_forced}, $sformatf(
+               "HEALTH_STATUS steady case %0d gave 0x%08h", k, data));
+    end
+
+    $display("[%0d] HEALTH_STATUS with its flags changing every cycle", cycle);
+    status_random = 1'b1;
+    for (int unsigned k = 0; k < 40; k++) begin
+      reg_read(SpecHealthStatus, data);
+      tb_check(data == status_at(ready_cycle - 1), $sformatf(
+               "HEALTH_STATUS read %0d gave 0x%08h, decode cycle had 0x%08h",
+               k,
+               data,
+               status_at(
+                   ready_cycle - 1
+               )
+               ));
+    end
+    status_random = 1'b0;
+    sweep_forced = 1'b0;
+    walk_busy = 1'b0;
+    floor_value = '0;
+    sweep_auto = 1'b1;
+  endtask
+
+  // Wait for the modelled sweep to end
+  task automatic wait_sweep_done();
+    int unsigned waited = 0;
+    while (health_status.sweep_busy && waited < 4 * SweepCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    tb_check(!health_status.sweep_busy, "sweep ended");
+  endtask
+
+  // Run a HEALTH_CTRL write and set the sweep flag from the pready_o cycle on
+  task automatic clear_with_flag_change(input logic [31:0] value, input bit sweep_decode,
+                                        input bit sweep_pulse, output int unsigned pulses);
+    logic [31:0] rdata;
+    bit error;
+    int unsigned earlier;
+    earlier = health_pulses;
+    sweep_forced = sweep_decode;
+    fork
+      apb(1'b1, SpecHealthCtrl, value, rdata, error);
+      begin
+        @(negedge clk iff pready);
+        sweep_forced = sweep_pulse;
+      end
+    join
+    health_words[0] = value & HealthWordMask[0];
+    tb_check(!error, "HEALTH_CTRL write accepted");
+    pulses = health_pulses - earlier;
+  endtask
+
+  // The clear pulse, its suppression while sweeping and ENABLE written beside it
+  task automatic test_health_clear();
+    int unsigned pulses;
+    $display("[%0d] health clear pulse", cycle);
+    sweep_auto = 1'b1;
+    wait_sweep_done();
+    write_health_word(0, 32'h3, 1'b1, "CLEAR with ENABLE, sweep idle");
+    tb_check(health_status.sweep_busy, "sweep runs after the pulse");
+    expect_read(SpecHealthCtrl, 32'h1, "CLEAR reads 0, ENABLE reads 1");
+    write_health_word(0, 32'h2, 1'b0, "CLEAR without ENABLE during the sweep");
+    tb_check(!health_cfg.enable, "ENABLE written by an ignored CLEAR");
+    write_health_word(0, 32'hFFFF_FFFF, 1'b0, "CLEAR with every bit set during the sweep");
+    wait_sweep_done();
+    write_health_word(0, 32'h1, 1'b0, "ENABLE without CLEAR");
+    write_health_word(0, 32'hFFFF_FFFD, 1'b0, "every bit but CLEAR");
+    write_health_word(0, 32'h2, 1'b1, "CLEAR alone, sweep idle");
+    tb_check(!health_cfg.enable, "ENABLE cleared by a CLEAR write");
+
+    $display("[%0d] health clear against a sweep flag that changes", cycle);
+    sweep_auto = 1'b0;
+    clear_with_flag_change(32'h3, 1'b1, 1'b0, pulses);
+    tb_check(pulses == 1 && health_pulse_cycle == ready_cycle,
+             "sweep ends in the pulse cycle: clear pulsed");
+    clear_with_flag_change(32'h3, 1'b0, 1'b1, pulses);
+    tb_check(pulses == 0, "sweep starts in the pulse cycle: clear suppressed");
+    clear_with_flag_change(32'h2, 1'b1, 1'b1, pulses);
+    tb_check(pulses == 0, "sweep running throughout: clear suppressed");
+    clear_with_flag_change(32'h2, 1'b0, 1'b0, pulses);
+    tb_check(pulses == 1 && health_pulse_cycle == ready_cycle, "no sweep: clear pulsed");
+    sweep_forced = 1'b0;
+    write_health_word(0, 32'h0, 1'b0, "HEALTH_CTRL back to reset");
+    sweep_auto = 1'b1;
+  endtask
+
+  // Write HEALTH_ERASE with erase_ready_i low for stall cycles of the erase
+  task automatic write_erase(input logic [31:0] word, input int unsigned stall, input string what);
+    logic [31:0] rdata;
+    bit error;
+    int unsigned earlier;
+    erase_record_t record;
+    earlier = erase_taken.size();
+    erase_stall = stall;
+    apb(1'b1, SpecHealthErase, word, rdata, error);
+    erase_stall = 0;
+    if (32'(word[6:0]) < NUM_DIES) begin
+      tb_check(!error, $sformatf("%s: accepted", what));
+      tb_check(erase_taken.size() == earlier + 1, $sformatf("%s: one erase transfer", what));
+      if (erase_taken.size() == earlier + 1) begin
+        record = erase_taken[$];
+        tb_check(32'(record.value.die) == 32'(word[6:0]) && 32'(record.value.block) == word >> 8,
+                 $sformatf("%s: erase_o carries die and block", what));
+        tb_check(record.start == access_start + 1, $sformatf(
+                 "%s: erase_valid_o from the second access cycle", what));
+        tb_check(record.taken == record.start + stall, $sformatf(
+                 "%s: transfer after %0d cycles of erase_ready_i low", what, stall));
+        tb_check(ready_cycle == record.taken + 1, $sformatf(
+                 "%s: pready_o in the cycle after the transfer", what));
+        tb_check(ready_cycle == access_start + 2 + stall, $sformatf(
+                 "%s: %0d wait states", what, 2 + stall));
+      end
+    end else begin
+      tb_check(error && ready_cycle == access_start + 2, $sformatf(
+               "%s: die %0d refused with PSLVERR after two wait states", what, word[6:0]));
+      tb_check(erase_taken.size() == earlier, $sformatf("%s: no erase transfer", what));
+      expect_log(KS_LDPC_ERR_APB_VALUE, {12'b0, SpecHealthErase}, {what, ", ErrApbValue"});
+    end
+  endtask
+
+  // Erase transfers, their wait states and the refused dies
+  task automatic test_health_erase();
+    int unsigned stalls[7] = '{0, 1, 2, 3, 5, 17, 64};
+    $display("[%0d] HEALTH_ERASE wait states", cycle);
+    foreach (stalls[i]) begin
+      logic [31:0] word;
+      word = {
+        $urandom_range(0, 1) ? 24'hFFFFFF : 24'($urandom()),
+        1'($urandom()),
+        7'($urandom_range(0, NUM_DIES - 1))
+      };
+      write_erase(word, stalls[i], $sformatf("erase with %0d stall cycles", stalls[i]));
+    end
+    write_erase({24'h000000, 1'b1, 7'(NUM_DIES - 1)}, 0, "erase of the last die");
+    write_erase(32'h0000_0000, 1, "erase of die 0 block 0");
+
+    $display("[%0d] HEALTH_ERASE refused dies", cycle);
+    if (NUM_DIES < 128) begin
+      write_erase({24'hABCDEF, 1'b0, 7'(NUM_DIES)}, 0, "erase of die NUM_DIES");
+      write_erase({24'h000001, 1'b1, 7'h7F}, 3, "erase of die 127");
+      write_erase({24'($urandom()), 1'b0, 7'($urandom_range(NUM_DIES, 127))}, 0,
+                  "erase of a random unbuilt die");
+    end else begin
+      $display("[%0d] NOTE every 7-bit die is below NUM_DIES = %0d, so no die can be refused",
+               cycle, NUM_DIES);
+    end
+    expect_read(KS_LDPC_ERRLOG_STATUS_OFFSET, '0, "log empty after the erase tests");
+  endtask
+
+  // Random accesses to every health register with changing flags and stalls
+  task automatic test_health_random();
+    $display("[%0d] health registers: random accesses", cycle);
+    sweep_auto = 1'b0;
+    status_random = 1'b1;
+    for (int unsigned k = 0; k < 300; k++) begin
+      int unsigned choice;
+      logic [31:0] data;
+      logic [31:0] rdata;
+      bit error;
+      choice = $urandom_range(0, 9);
+      if (choice < 3) begin
+        int unsigned index;
+        int unsigned earlier;
+        index = $urandom_range(0, NumHealthWords - 1);
+        data = $urandom();
+        earlier = health_pulses;
+        apb(1'b1, HealthWordAddr[index], data, rdata, error);
+        health_words[index] = data & HealthWordMask[index];
+        tb_check(!error && health_at_ready == cfg_from_words(health_words), $sformatf(
+                 "random write %0d of 0x%03h reaches health_cfg_o", k, HealthWordAddr[index]));
+        if (index == 0) begin
+          bit pulse;
+          pulse = data[1] && !status_at(ready_cycle) [0];
+          tb_check(
+              health_pulses == earlier + 32'(pulse) &&
+                   (!pulse || health_pulse_cycle == ready_cycle),
+              $sformatf(
+              "random CLEAR %0d: pulse %0d with the sweep flag of the pulse cycle", k, pulse));
+        end else begin
+          tb_check(health_pulses == earlier, "no pulse from another register");
+        end
+      end else if (choice < 6) begin
+        int unsigned index;
+        index = $urandom_range(0, NumHealthWords - 1);
+        expect_read(HealthWordAddr[index], health_words[index], $sformatf(
+                    "random read %0d of 0x%03h", k, HealthWordAddr[index]));
+      end else if (choice < 8) begin
+        reg_read(SpecHealthStatus, data);
+        tb_check(data == status_at(ready_cycle - 1), $sformatf("random HEALTH_STATUS read %0d", k));
+      end else begin
+        logic [31:0] word;
+        word = {24'($urandom()), 1'($urandom()), 7'($urandom_range(0, 127))};
+        if (chance(70)) word[6:0] = 7'($urandom_range(0, NUM_DIES - 1));
+        write_erase(word, $urandom_range(0, 6), $sformatf("random erase %0d", k));
+      end
+    end
+    status_random = 1'b0;
+    sweep_forced = 1'b0;
+    walk_busy = 1'b0;
+    floor_value = '0;
+    for (int unsigned index = 0; index < NumHealthWords; index++) begin
+      expect_read(HealthWordAddr[index], health_words[index], "health word after random accesses");
+    end
+    tb_check(health_cfg == cfg_from_words(health_words), "health_cfg_o after random accesses");
+    sweep_auto = 1'b1;
+  endtask
+
+  // Reset in the middle of an erase wait, then an access in the first cycle
+  task automatic test_health_reset();
+    logic [31:0] rdata;
+    bit error;
+    int unsigned taken;
+    $display("[%0d] reset during an erase wait", cycle);
+    write_health_word(1, 32'h0000_1234, 1'b0, "RD_THRESH before reset");
+    write_health_word(0, 32'h1, 1'b0, "ENABLE before reset");
+    taken = erase_taken.size();
+    erase_stall = 1000;
+    fork
+      apb(1'b1, SpecHealthErase, 32'h0012_3401, rdata, error);
+      begin
+        repeat (12) @(negedge clk);
+        tb_check(erase_valid && !pready && !erase_ready, "erase waiting with pready_o low");
+        u_reset.enter_now();
+      end
+    join_any
+    disable fork;
+    psel = 1'b0;
+    penable = 1'b0;
+    erase_stall = 0;
+    repeat (2) @(negedge clk);
+    tb_check(!erase_valid && !pready && !health_clear,
+             "erase_valid_o, pready_o and clear low in reset");
+    tb_check(erase_taken.size() == taken, "no erase transfer before or in reset");
+    u_reset.release_now();
+    write_erase(32'hFEDC_BA00 | 32'(NUM_DIES - 1), 2, "erase in the first cycle after reset");
+    tb_check(erase_taken.size() == taken + 1, "only the new erase transferred");
+    tb_check(health_cfg == cfg_from_words(HealthWordReset), "health_cfg_o back to reset");
+    for (int unsigned index = 0; index < NumHealthWords; index++) begin
+      expect_read(HealthWordAddr[index], HealthWordReset[index], "health word after reset");
+    end
+    expect_read(SpecHealthStatus, SpecHealthStatusReset, "HEALTH_STATUS sweeping after reset");
+  endtask
+
   initial begin
     int unsigned seed;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1056,8 +1656,15 @@ module tb_regs_header;
     test_refusals();
     test_profile_window();
     test_tracker();
+    test_health_figures();
+    test_health_readback();
+    test_health_status();
+    test_health_clear();
+    test_health_erase();
+    test_health_random();
     test_log_order();
     test_statistics();
+    test_health_reset();
     test_reset();
     apb_idle();
 
