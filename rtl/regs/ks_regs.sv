@@ -290,10 +290,11 @@ module ks_regs
     endcase
   end
 
-  // Accept an erase whose die is built
+  // Accept an erase whose die is built, decoded apart from value_bad to keep
+  // the reserve adder off the path to erase_valid_o
   logic erase_write;
 
-  assign erase_write = write && addr == AddrHealthErase && !value_bad;
+  assign erase_write = write && addr == AddrHealthErase && 32'(wdata[DieW-1:0]) < NUM_DIES;
 
   // Read the local registers
   logic [31:0] local_rdata;
