@@ -53,6 +53,8 @@ module tb_gate_x;
   logic pd_tvalid;
   beat_t pd_tdata;
   logic pd_tlast;
+  logic refresh_valid;
+  refresh_req_t refresh;
 
   // Hold the inputs idle and known, with every ready asserted
   ks_ldpc_gate u_dut (
@@ -128,6 +130,9 @@ module tb_gate_x;
       .pd_tready_i  (1'b1),
       .pd_tdata_o   (pd_tdata),
       .pd_tlast_o   (pd_tlast),
+      .refresh_valid_o(refresh_valid),
+      .refresh_ready_i(1'b1),
+      .refresh_o      (refresh),
       .irq_o       (irq)
   );
 
@@ -137,7 +142,7 @@ module tb_gate_x;
 
   function automatic string control_outputs();
     return $sformatf(
-        "desc_ready %b cpl_valid %b pready %b pslverr %b awvalid %b wvalid %b bready %b freq_valid %b fd_tready %b irq %b pdesc_ready %b pcpl_valid %b arvalid %b rready %b preq_valid %b pd_tvalid %b",
+        "desc_ready %b cpl_valid %b pready %b pslverr %b awvalid %b wvalid %b bready %b freq_valid %b fd_tready %b irq %b pdesc_ready %b pcpl_valid %b arvalid %b rready %b preq_valid %b pd_tvalid %b refresh_valid %b",
         desc_ready,
         cpl_valid,
         pready,
@@ -153,7 +158,8 @@ module tb_gate_x;
         arvalid,
         rready,
         preq_valid,
-        pd_tvalid
+        pd_tvalid,
+        refresh_valid
     );
   endfunction
 
@@ -175,7 +181,8 @@ module tb_gate_x;
           arvalid,
           rready,
           preq_valid,
-          pd_tvalid
+          pd_tvalid,
+          refresh_valid
         }
     );
   endfunction
