@@ -32,70 +32,32 @@ module ks_health_table
     output logic [HealthLostW-1:0] lost_o
 );
 
-  localparam int unsigned KeyW = DieW + BlockW;
   localparam int unsigned SetW = $clog2(SETS);
-  localparam int unsigned WayW = $clog2(HealthWays);
-  localparam int unsigned FoldParts = (KeyW + SetW - 1) / SetW;
-  localparam int unsigned MacroDepth = 128;
-  localparam int unsigned BankDepth = SETS < MacroDepth ? SETS : MacroDepth;
-  localparam int unsigned Banks = SETS / BankDepth;
-  localparam int unsigned WordW = $clog2(BankDepth);
-  localparam int unsigned BankW = Banks > 1 ? $clog2(Banks) : 1;
+  localparam int unsigned FoldParts = (TableKeyW + SetW - 1) / SetW;
   localparam int unsigned PendingW = $clog2(HealthWays * SETS + 1);
   localparam int unsigned SweepW = $clog2(SETS + SweepLag);
   localparam int unsigned QueueCountW = $clog2(RefreshDepth + 1);
   localparam int unsigned CommitDelay = RaiseLatency - OpLatency;
 
-  typedef logic [KeyW-1:0] key_t;
   typedef logic [SetW-1:0] set_t;
-  typedef logic [WayW-1:0] way_index_t;
-  typedef logic [HealthWays-1:0] way_mask_t;
-  typedef logic [Banks-1:0] bank_mask_t;
-  typedef logic [BankW-1:0] bank_t;
-  typedef logic [WordW-1:0] word_t;
   typedef logic [PendingW-1:0] pending_count_t;
   typedef logic [SweepW-1:0] sweep_count_t;
 
-  // The way keeps the whole key, so the walk can rebuild a request from the
-  // entry alone. A line is 248 bits and fills four 64-bit macros.
-  typedef struct packed {
-    logic valid;
-    key_t key;
-    sense_count_t count;
-    logic requested;
-    logic pending;
-    refresh_reason_e reason;
-    logic [PageTypeW-1:0] page_type;
-  } entry_t;
-
-  typedef struct packed {
-    sense_count_t floor;
-    entry_t [HealthWays-1:0] way;
-  } line_t;
-
-  typedef enum logic [1:0] {
-    SlotSense  = 2'd0,
-    SlotDecode = 2'd1,
-    SlotErase  = 2'd2,
-    SlotWalk   = 2'd3
-  } slot_e;
-
   // One pipeline slot: an op, or a visit of the pending walk
   typedef struct packed {
-    slot_e kind;
+    table_slot_e kind;
     set_t set;
-    key_t key;
+    table_key_t key;
     logic [PageTypeW-1:0] page_type;
     logic [StrobeW-1:0] strobes;
     health_score_t score;
   } slot_t;
 
-  localparam sense_count_t CountMax = '1;
   localparam sweep_count_t SweepStart = sweep_count_t'(SweepLag - 1);
   localparam sweep_count_t SweepFirst = sweep_count_t'(SweepLag);
   localparam sweep_count_t SweepLast = sweep_count_t'(SETS + SweepLag - 1);
 
-  function automatic set_t fold_key(key_t key);
+  function automatic set_t fold_key(table_key_t key);
     logic [FoldParts*SetW-1:0] padded;
     set_t folded;
     padded = (FoldParts * SetW)'(key);
@@ -106,15 +68,7 @@ module ks_health_table
     return folded;
   endfunction
 
-  function automatic bank_t bank_index(set_t set);
-    return bank_t'(set >> WordW);
-  endfunction
-
-  function automatic bank_mask_t bank_of(set_t set);
-    return bank_mask_t'(1) << bank_index(set);
-  endfunction
-
-  function automatic slot_e slot_of(health_op_e kind);
+  function automatic table_slot_e slot_of(health_op_e kind);
     unique case (kind)
       OpDecode: return SlotDecode;
       OpErase:  return SlotErase;
@@ -122,21 +76,11 @@ module ks_health_table
     endcase
   endfunction
 
-  // Add strobes to a count, and flag a sum past the largest count
-  function automatic logic [SenseCountW:0] add_strobes(sense_count_t count,
-                                                       logic [StrobeW-1:0] strobes);
-    return {1'b0, count} + (SenseCountW + 1)'(strobes);
-  endfunction
-
-  function automatic sense_count_t saturate(logic [SenseCountW:0] sum);
-    return sum[SenseCountW] ? CountMax : sum[SenseCountW-1:0];
-  endfunction
-
   logic sweep_q;
   sweep_count_t sweep_count_q;
   pending_count_t pending_count_q;
   logic queue_ready;
-  line_t commit_line;
+  table_line_t commit_line;
 
   // Delay the thresholds by OpLatency cycles. An op must compare against the
   // settings of the cycle in which its event was taken.
@@ -179,21 +123,17 @@ module ks_health_table
     end
   end
 
-  // Register the slot and the read address
+  // Register the slot
   logic r_valid_q;
   slot_t r_slot_q;
   sense_count_t r_rd_thresh_q;
   health_score_t r_ret_thresh_q;
-  bank_mask_t read_idle_q;
-  word_t read_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q   <= 1'b0;
-      read_idle_q <= '1;
+      r_valid_q <= 1'b0;
     end else begin
-      r_valid_q   <= a_valid;
-      read_idle_q <= a_valid ? ~bank_of(a_slot.set) : '1;
+      r_valid_q <= a_valid;
     end
   end
 
@@ -202,7 +142,6 @@ module ks_health_table
       r_slot_q <= a_slot;
       r_rd_thresh_q <= rd_thresh_q[OpLatency-1];
       r_ret_thresh_q <= ret_thresh_q[OpLatency-1];
-      read_word_q <= a_slot.set[WordW-1:0];
     end
   end
 
@@ -229,7 +168,7 @@ module ks_health_table
   logic m_gap_none_q;
   logic m_score_met_q;
   logic m_from_commit_q;
-  line_t m_line_q;
+  table_line_t m_line_q;
 
   logic u_valid_q;
   slot_t u_slot_q;
@@ -237,18 +176,18 @@ module ks_health_table
   logic u_gap_none_q;
   logic u_score_met_q;
   logic u_from_commit_q;
-  line_t u_line_q;
+  table_line_t u_line_q;
 
   logic c_valid_q;
-  slot_e c_kind_q;
+  table_slot_e c_kind_q;
   set_t c_set_q;
-  key_t c_key_q;
+  table_key_t c_key_q;
   logic [StrobeW-1:0] c_strobes_q;
 
-  logic write_valid_q;
-  set_t write_set_q;
-  line_t write_line_q;
-  line_t held_line_q;
+  logic write_valid;
+  set_t write_set;
+  table_line_t write_line;
+  table_line_t held_line;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,24 +205,21 @@ module ks_health_table
       l_score_met_q <= r_slot_q.score >= r_ret_thresh_q;
       l_from_commit_q <= u_valid_q && u_slot_q.set == r_slot_q.set;
       l_from_write_q <= c_valid_q && c_set_q == r_slot_q.set;
-      l_from_held_q <= write_valid_q && write_set_q == r_slot_q.set;
+      l_from_held_q <= write_valid && write_set == r_slot_q.set;
     end
   end
 
-  // Take the bank's line unless a newer one is in flight
-  logic [$bits(line_t)-1:0] bank_rdata[Banks];
-  line_t ram_line;
-  line_t l_line;
-
-  assign ram_line = line_t'(bank_rdata[bank_index(l_slot_q.set)]);
+  // Take the set's line unless a newer one is in flight
+  table_line_t ram_line;
+  table_line_t l_line;
 
   always_comb begin
     if (l_from_commit_q) begin
       l_line = commit_line;
     end else if (l_from_write_q) begin
-      l_line = write_line_q;
+      l_line = write_line;
     end else if (l_from_held_q) begin
-      l_line = held_line_q;
+      l_line = held_line;
     end else begin
       l_line = ram_line;
     end
@@ -309,7 +245,7 @@ module ks_health_table
   end
 
   // Merge the commit of the op ahead
-  line_t m_line;
+  table_line_t m_line;
   assign m_line = m_from_commit_q ? commit_line : m_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,203 +271,42 @@ module ks_health_table
   // the commit line, so everything that does not depend on the line was
   // formed upstream, and every count sum and compare is made for all four
   // ways at once and picked afterwards.
-  line_t u_line;
+  table_line_t u_line;
+  table_line_t u_new_line;
+  refresh_req_t u_request;
+  table_way_t u_way;
+  logic u_raise;
+  logic u_walk_found;
+  logic u_lost;
+  logic u_erase_drop;
+  logic u_floor_rise;
+  logic u_saturated;
+
   assign u_line = u_from_commit_q ? commit_line : u_line_q;
 
-  way_mask_t valid;
-  way_mask_t hit;
-  way_mask_t pending;
-  way_mask_t requested;
-  way_mask_t above_floor;
-  way_mask_t reaches;
-  way_mask_t saturates;
-  sense_count_t [HealthWays-1:0] bumped;
-  logic [HealthWays-1:0][HealthWays-1:0] ahead;
-  logic [SenseCountW:0] floor_sum;
-  sense_count_t floor_bumped;
-  logic floor_saturates;
-  logic floor_reaches;
-
-  always_comb begin
-    for (int unsigned w = 0; w < HealthWays; w++) begin
-      logic [SenseCountW:0] sum;
-      valid[w] = u_line.way[w].valid;
-      hit[w] = valid[w] && u_line.way[w].key == u_slot_q.key;
-      pending[w] = valid[w] && u_line.way[w].pending;
-      requested[w] = u_line.way[w].requested;
-      above_floor[w] = u_line.way[w].count > u_line.floor;
-      reaches[w] = u_gap_none_q || u_line.way[w].count >= u_gap_q;
-      sum = add_strobes(u_line.way[w].count, u_slot_q.strobes);
-      saturates[w] = sum[SenseCountW];
-      bumped[w] = saturate(sum);
-    end
-    floor_sum = add_strobes(u_line.floor, u_slot_q.strobes);
-    floor_saturates = floor_sum[SenseCountW];
-    floor_bumped = saturate(floor_sum);
-    floor_reaches = u_gap_none_q || u_line.floor >= u_gap_q;
-
-    // Rank the counts, the lower way first among equals
-    for (int unsigned i = 0; i < HealthWays; i++) begin
-      ahead[i][i] = 1'b1;
-      for (int unsigned j = i + 1; j < HealthWays; j++) begin
-        ahead[i][j] = u_line.way[i].count <= u_line.way[j].count;
-        ahead[j][i] = !ahead[i][j];
-      end
-    end
-  end
-
-  // Pick the victim: the lowest free way, else the lowest count among the
-  // ways without a pending request, else the lowest count of all
-  way_mask_t free_way;
-  way_mask_t eligible;
-  way_mask_t victim;
-
-  always_comb begin
-    free_way = ~valid;
-    eligible = valid & ~pending;
-    if (eligible == '0) begin
-      eligible = valid;
-    end
-    victim = '0;
-    if (free_way != '0) begin
-      for (int w = HealthWays - 1; w >= 0; w--) begin
-        if (free_way[w]) begin
-          victim = way_mask_t'(1) << w;
-        end
-      end
-    end else begin
-      for (int unsigned w = 0; w < HealthWays; w++) begin
-        victim[w] = eligible[w];
-        for (int unsigned j = 0; j < HealthWays; j++) begin
-          if (eligible[j] && !ahead[w][j]) begin
-            victim[w] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Pick the way that the op works on and its values
-  logic hit_any;
-  logic evict;
-  logic floor_rise;
-  way_mask_t target;
-  way_index_t target_index;
-  sense_count_t target_count;
-  sense_count_t target_bumped;
-  logic target_saturates;
-  logic target_reaches;
-  logic target_pending;
-  logic target_requested;
-
-  assign hit_any = hit != '0;
-  assign target  = hit_any ? hit : victim;
-
-  always_comb begin
-    target_index = '0;
-    target_count = '0;
-    target_bumped = '0;
-    target_saturates = 1'b0;
-    target_reaches = 1'b0;
-    target_pending = 1'b0;
-    target_requested = 1'b0;
-    for (int unsigned w = 0; w < HealthWays; w++) begin
-      if (target[w]) begin
-        target_index = way_index_t'(w);
-        target_count = u_line.way[w].count;
-        target_bumped = bumped[w];
-        target_saturates = saturates[w];
-        target_reaches = reaches[w];
-        target_pending = pending[w];
-        target_requested = requested[w];
-      end
-    end
-  end
-
-  assign evict = !hit_any && (victim & valid) != '0;
-  assign floor_rise = !hit_any && (victim & valid & above_floor) != '0;
-
-  // A miss starts from the floor after the eviction, which is the victim's
-  // count when that is above the old floor
-  sense_count_t new_count;
-  logic new_saturates;
-  logic new_reaches;
-  logic old_requested;
-  logic raise;
-  logic is_sense;
-  logic is_decode;
-
-  assign is_sense = u_slot_q.kind == SlotSense;
-  assign is_decode = u_slot_q.kind == SlotDecode;
-  assign new_count = hit_any || floor_rise ? target_bumped : floor_bumped;
-  assign new_saturates = hit_any || floor_rise ? target_saturates : floor_saturates;
-  assign new_reaches = hit_any || floor_rise ? target_reaches : floor_reaches;
-  assign old_requested = hit_any && target_requested;
-  assign raise = !old_requested && (is_sense && new_reaches || is_decode && u_score_met_q);
-
-  // Find the first pending way for a walk visit
-  logic walk_found;
-  way_index_t walk_index;
-
-  always_comb begin
-    walk_found = pending != '0;
-    walk_index = '0;
-    for (int w = HealthWays - 1; w >= 0; w--) begin
-      if (pending[w]) begin
-        walk_index = way_index_t'(w);
-      end
-    end
-  end
-
-  // Write the op into the line and form its request
-  line_t u_new_line;
-  refresh_req_t u_request;
-  way_index_t u_way;
-
-  always_comb begin
-    u_new_line = u_line;
-    u_way = target_index;
-    u_request = '{
-        die: u_slot_q.key[KeyW-1-:DieW],
-        block: u_slot_q.key[BlockW-1:0],
-        page_type: u_slot_q.page_type,
-        reason: is_decode ? ReasonRetention : ReasonReadDisturb,
-        count: new_count,
-        score: is_decode ? u_slot_q.score : '0
-    };
-    unique case (u_slot_q.kind)
-      SlotSense, SlotDecode: begin
-        if (floor_rise) begin
-          u_new_line.floor = target_count;
-        end
-        u_new_line.way[target_index].valid = 1'b1;
-        u_new_line.way[target_index].key = u_slot_q.key;
-        u_new_line.way[target_index].count = new_count;
-        u_new_line.way[target_index].requested = old_requested || raise;
-        u_new_line.way[target_index].pending = hit_any && target_pending;
-        if (raise || !hit_any) begin
-          u_new_line.way[target_index].reason = u_request.reason;
-          u_new_line.way[target_index].page_type = u_slot_q.page_type;
-        end
-      end
-      SlotErase: begin
-        if (hit_any) begin
-          u_new_line.way[target_index] = '0;
-        end
-      end
-      default: begin
-        u_way = walk_index;
-        u_request = '{
-            die: u_line.way[walk_index].key[KeyW-1-:DieW],
-            block: u_line.way[walk_index].key[BlockW-1:0],
-            page_type: u_line.way[walk_index].page_type,
-            reason: u_line.way[walk_index].reason,
-            count: u_line.way[walk_index].count,
-            score: '0
-        };
-      end
-    endcase
-  end
+  ks_health_way_select u_select (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (u_valid_q),
+      .kind_i      (u_slot_q.kind),
+      .key_i       (u_slot_q.key),
+      .page_type_i (u_slot_q.page_type),
+      .strobes_i   (u_slot_q.strobes),
+      .score_i     (u_slot_q.score),
+      .gap_i       (u_gap_q),
+      .gap_none_i  (u_gap_none_q),
+      .score_met_i (u_score_met_q),
+      .line_i      (u_line),
+      .line_o      (u_new_line),
+      .request_o   (u_request),
+      .way_o       (u_way),
+      .raise_o     (u_raise),
+      .walk_found_o(u_walk_found),
+      .lost_o      (u_lost),
+      .erase_drop_o(u_erase_drop),
+      .floor_rise_o(u_floor_rise),
+      .saturated_o (u_saturated)
+  );
 
   // Register the update
   logic c_raise_q;
@@ -541,8 +316,8 @@ module ks_health_table
   logic c_floor_rise_q;
   logic c_saturated_q;
   logic c_forwarded_q;
-  way_index_t c_way_q;
-  line_t c_line_q;
+  table_way_t c_way_q;
+  table_line_t c_line_q;
   refresh_req_t c_request_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -556,12 +331,12 @@ module ks_health_table
       c_saturated_q <= 1'b0;
     end else begin
       c_valid_q <= u_valid_q;
-      c_raise_q <= u_valid_q && (is_sense || is_decode) && raise;
-      c_walk_send_q <= u_valid_q && u_slot_q.kind == SlotWalk && walk_found;
-      c_lost_q <= u_valid_q && (is_sense || is_decode) && evict && target_pending;
-      c_erase_drop_q <= u_valid_q && u_slot_q.kind == SlotErase && hit_any && target_pending;
-      c_floor_rise_q <= u_valid_q && (is_sense || is_decode) && floor_rise;
-      c_saturated_q <= u_valid_q && is_sense && new_saturates;
+      c_raise_q <= u_valid_q && u_raise;
+      c_walk_send_q <= u_valid_q && u_walk_found;
+      c_lost_q <= u_valid_q && u_lost;
+      c_erase_drop_q <= u_valid_q && u_erase_drop;
+      c_floor_rise_q <= u_valid_q && u_floor_rise;
+      c_saturated_q <= u_valid_q && u_saturated;
     end
   end
 
@@ -665,64 +440,26 @@ module ks_health_table
   assign sweep_write = sweep_q && sweep_count_q >= SweepFirst;
   assign sweep_set = set_t'(sweep_count_q - SweepFirst);
 
-  // Register every line write, from the sweep or from a commit. Each slot
-  // writes its line back, changed or not, which keeps the forwarding above
-  // the same for every kind of slot.
-  bank_mask_t write_idle_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-      write_idle_q  <= '1;
-    end else begin
-      write_valid_q <= sweep_write || c_valid_q;
-      if (sweep_write) begin
-        write_idle_q <= ~bank_of(sweep_set);
-      end else if (c_valid_q) begin
-        write_idle_q <= ~bank_of(c_set_q);
-      end else begin
-        write_idle_q <= '1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sweep_write) begin
-      write_set_q  <= sweep_set;
-      write_line_q <= '0;
-    end else if (c_valid_q) begin
-      write_set_q  <= c_set_q;
-      write_line_q <= commit_line;
-    end
-    held_line_q <= write_line_q;
-  end
-
-  // Set memory in banks of 128 sets, one row of fakeregfile_128x64 macros
-  // each. The macro clocks arrive late in layout, so every address, data and
-  // enable pin is driven straight from a flop. The enables are kept inverted
-  // in flops that reset to one, because ASAP7 flops with a reset only have a
-  // QN output and the pin can then hang on it without an inverter.
-  bank_mask_t read_enable;
-  bank_mask_t write_enable;
-
-  assign read_enable  = ~read_idle_q;
-  assign write_enable = ~write_idle_q;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    ks_ram_1r1w #(
-        .WIDTH($bits(line_t)),
-        .DEPTH(BankDepth)
-    ) u_lines (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (write_enable[bank]),
-        .waddr_i(write_set_q[WordW-1:0]),
-        .wdata_i(write_line_q),
-        .re_i   (read_enable[bank]),
-        .raddr_i(read_word_q),
-        .rdata_o(bank_rdata[bank])
-    );
-  end
+  // Write every line, from the sweep or from a commit. Each slot writes its
+  // line back, changed or not, which keeps the forwarding above the same for
+  // every kind of slot.
+  ks_health_sets #(
+      .SETS(SETS)
+  ) u_sets (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (a_valid),
+      .read_set_i   (a_slot.set),
+      .line_set_i   (l_slot_q.set),
+      .line_o       (ram_line),
+      .write_i      (sweep_write || c_valid_q),
+      .write_set_i  (sweep_write ? sweep_set : c_set_q),
+      .write_line_i (sweep_write ? '0 : commit_line),
+      .write_valid_o(write_valid),
+      .write_set_o  (write_set),
+      .write_line_o (write_line),
+      .held_line_o  (held_line)
+  );
 
   // Queue the requests
   logic [QueueCountW-1:0] queue_count;
@@ -767,13 +504,7 @@ module ks_health_table
   `KS_ASSERT(one_push_a, !(c_raise_q && c_walk_send_q))
   `KS_ASSERT(raise_kind_a, c_valid_q && c_raise_q |-> c_kind_q inside {SlotSense, SlotDecode})
 
-  // Check the lines seen and written
-  `KS_ASSERT(hit_one_way_a, u_valid_q |-> $onehot0(hit))
-  `KS_ASSERT(victim_one_way_a, u_valid_q && !hit_any |-> $onehot(victim))
-  for (genvar w = 0; w < HealthWays; w++) begin : g_way_check
-    `KS_ASSERT(pending_requested_a, u_valid_q && pending[w] |-> requested[w])
-    `KS_ASSERT(requested_valid_a, u_valid_q && u_line.way[w].requested |-> valid[w])
-  end
+  // Check the lines written
   for (genvar w = 0; w < HealthWays; w++) begin : g_commit_check
     `KS_ASSERT(commit_requested_a,
                c_valid_q && commit_line.way[w].requested |-> commit_line.way[w].valid)
@@ -785,7 +516,16 @@ module ks_health_table
                  |-> commit_line.way[w].key != commit_line.way[v].key)
     end
   end
-  `KS_ASSERT(pending_counted_a, u_valid_q && pending != '0 |-> pending_count_q != '0 || pend_raised)
+  logic [HealthWays-1:0] u_pending;
+
+  always_comb begin
+    for (int unsigned w = 0; w < HealthWays; w++) begin
+      u_pending[w] = u_line.way[w].valid && u_line.way[w].pending;
+    end
+  end
+
+  `KS_ASSERT(pending_counted_a,
+             u_valid_q && u_pending != '0 |-> pending_count_q != '0 || pend_raised)
   `KS_ASSERT(pending_bound_a, 32'(pending_count_q) <= HealthWays * SETS)
   `KS_ASSERT(pending_no_wrap_a, pending_drop |-> pending_count_q != '0)
 
@@ -797,14 +537,12 @@ module ks_health_table
   `KS_ASSERT(sweep_alone_a, sweep_q && sweep_count_q >= SweepStart |-> !c_valid_q && !u_valid_q)
   `KS_ASSERT(lost_one_source_a, !(sweep_start && c_valid_q))
 
-  // Check that the macro pins carry the decisions of the cycle before
-  `KS_ASSERT(read_bank_a, a_valid |=> read_enable == bank_of($past(a_slot.set)))
-  `KS_ASSERT(read_word_a, a_valid |=> read_word_q == $past(a_slot.set[WordW-1:0]))
-  `KS_ASSERT(read_idle_a, !a_valid |=> read_enable == '0)
-  `KS_ASSERT(write_bank_a, c_valid_q |=> write_enable == bank_of($past(c_set_q)))
-  `KS_ASSERT(write_line_a, c_valid_q |=> write_line_q == $past(commit_line))
-  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set)))
-  `KS_ASSERT(write_idle_a, !sweep_write && !c_valid_q |=> write_enable == '0)
+  // Check that the writes reach the set memory in order
+  `KS_ASSERT(write_alone_a, !(sweep_write && c_valid_q))
+  `KS_ASSERT(write_line_a, c_valid_q |=> write_valid && write_set == $past(c_set_q)
+                           && write_line == $past(commit_line))
+  `KS_ASSERT(sweep_line_a, sweep_write |=> write_valid && write_set == $past(sweep_set)
+                           && write_line == '0)
 
   // Cover the corner cases
   logic forwarded;
@@ -824,9 +562,9 @@ module ks_health_table
   // flight land. The proof flow reads no memory inside a property, so there
   // the copy is a flop vector.
 `ifdef FORMAL
-  line_t [SETS-1:0] shadow_q;
+  table_line_t [SETS-1:0] shadow_q;
 `else
-  line_t shadow_q[SETS];
+  table_line_t shadow_q[SETS];
 `endif
   logic shadow_ready_q;
 
@@ -846,7 +584,7 @@ module ks_health_table
     end
   end
 
-  function automatic pending_count_t pending_in(entry_t [HealthWays-1:0] ways);
+  function automatic pending_count_t pending_in(table_entry_t [HealthWays-1:0] ways);
     pending_count_t count;
     count = '0;
     for (int unsigned w = 0; w < HealthWays; w++) begin
@@ -894,13 +632,13 @@ module ks_health_table
 
   // Follow one block. The proof picks it freely, and simulation follows the
   // block of the first sense op after reset.
-  key_t track_pick;
-  key_t track_key_q;
+  table_key_t track_pick;
+  table_key_t track_key_q;
   logic track_set_q;
   sense_count_t senses_q;
 
 `ifdef FORMAL
-  ks_formal_free #(.WIDTH(KeyW)) u_track_pick (.value_o(track_pick));
+  ks_formal_free #(.WIDTH(TableKeyW)) u_track_pick (.value_o(track_pick));
 `else
   assign track_pick = {op_i.die, op_i.block};
 `endif
@@ -936,13 +674,13 @@ module ks_health_table
       if (c_kind_q == SlotErase) begin
         senses_q <= '0;
       end else if (c_kind_q == SlotSense) begin
-        senses_q <= saturate(senses_bumped);
+        senses_q <= saturate_count(senses_bumped);
       end
     end
   end
 
   // Look the followed block up in its committed line
-  line_t track_line;
+  table_line_t track_line;
   logic track_found;
   sense_count_t track_count;
 
@@ -960,8 +698,8 @@ module ks_health_table
 
   // Note the line that a read should return, the committed line of its set
   // apart from a write landing at the edge of the read
-  line_t read_expected_q;
-  line_t expected_line;
+  table_line_t read_expected_q;
+  table_line_t expected_line;
 
   always_ff @(posedge clk_i) begin
     if (r_valid_q) begin
