@@ -2468,8 +2468,11 @@ Health monitor (``ks_health``)
 The health monitor is built from ``ks_health_events`` (the event FIFOs, the
 arbiter, the copy of W and the block of each event), ``ks_health_score`` (the
 score pipeline) and ``ks_health_table`` (the table pipeline, the floors, the
-pending walk, the sweep and the refresh queue). Its parameter
-``HEALTH_SETS`` is 1,024 in the enterprise build and 256 in the client build.
+pending walk, the sweep and the refresh queue). Inside the table,
+``ks_health_way_select`` holds the update stage's four-way compare and way
+pick, and ``ks_health_sets`` holds the set memory with its registered write.
+The monitor's parameter ``HEALTH_SETS`` is 1,024 in the enterprise build and
+256 in the client build.
 
 .. list-table::
    :header-rows: 1
