@@ -1371,7 +1371,8 @@ ways of the set are pending and a miss must evict one, as described above.
 
 A clear drops every pending request and counts each in
 ``STAT_REFRESH_LOST``. Requests already queued are sent. So every raised
-request leaves exactly once on the refresh stream or is counted lost.
+request leaves exactly once on the refresh stream, is counted lost, or is
+dropped by an erase of its block.
 
 A sense or decode event taken while the monitor is enabled and no request is
 pending is therefore predicted exactly at the ports from the handshakes of the
