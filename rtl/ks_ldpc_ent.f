@@ -27,6 +27,8 @@ rtl/staging/ks_staging_pool.sv
 rtl/staging/ks_staging.sv
 rtl/tracker/ks_tracker.sv
 rtl/health/ks_health_pkg.sv
+rtl/health/ks_health_sets.sv
+rtl/health/ks_health_way_select.sv
 rtl/health/ks_health_table.sv
 rtl/health/ks_health_events.sv
 rtl/health/ks_health_score.sv
