@@ -42,6 +42,9 @@ ports, because every struct is sized for the enterprise build.
    * - ``NUM_DIES``
      - 128
      - 32
+   * - ``HEALTH_SETS`` (health table sets of four ways)
+     - 1,024
+     - 256
    * - Code profiles
      - 16
      - 16
