@@ -1076,6 +1076,11 @@ inputs:
   them in fill order, with a plane of one or two one-bit beats, and frees a
   slot when the output stage releases it. At most two jobs are open, or three
   in the bounded run. Every ready is free.
+- Health table: events reach the table as the monitor hands them on, one a
+  cycle and three cycles (``OpLatency``) after they are taken, and none is
+  taken in a clear pulse cycle or while the table sweeps. Each is a sense,
+  decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
+  the clear pulse and the refresh ready are free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1087,6 +1092,27 @@ are checked as assertions of the pool and intake. The encoder order proofs
 remove the FIFO checks of their two- and three-entry queues of flops instead,
 so that the CRC and tag fields drop out of the model, and ``fifo_flops2`` and
 ``fifo_flops3`` prove those queues.
+
+The health table proof takes two facts as given. The fill checks of its
+16-entry refresh queue are proved by ``health_queue``, which keeps only those
+checks because the followed-entry checks do not finish at that depth. The set
+memory returning the line last written to the set that is read
+(``ram_read_a``) is assumed, because Yosys cannot name the words of a memory
+in a property, and every ``dv/health`` run checks it as an assertion at both
+sizes. To close the induction at depth 4 the harness adds invariants on the
+table's internals: every op in flight works on its own block's set, the write
+in flight carries the committed line of its set, and the read and merge
+stages hold every commit but the one landing now. These are written in the
+harness only, so no simulation checks them. Note that the script deletes the
+pick of the followed key before ``prep``, because ``prep`` otherwise cuts the
+31-bit pick down to the one-bit port of the refresh queue's own pick.
+
+``health_table_cover`` runs the same harness in cover mode. It must reach,
+within 50 cycles of reset, a queued request, a request kept pending, a pending request
+sent by the walk, a lost request, a pending entry erased, a clear with
+requests pending, a floor rise, the followed block outside the table with
+senses counted, and an op on each of the five forwarded lines. The run fails
+when a cover is not reached.
 
 Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
 reset. With three jobs open neither ``abc pdr`` nor a deeper bounded run
@@ -1194,6 +1220,24 @@ property named.
      - bmc to 14 cycles, ``abc bmc3``
      - 42 to 57 s
      - yes: complete slot dispatched twice (``dispatch_owner_a``)
+   * - ``health_table``
+     - ``ks_health_table``, 2 sets of 4 ways, 16-entry refresh queue
+     - Every raised request is sent once, waits in the queue, is pending, is counted lost or was dropped by an erase of its entry, and the pending count equals the pending entries. The followed block's count, or its set's floor while it is outside the table, is never below its senses since its erase, the last clear or reset. The update stage sees every earlier commit on its set
+     - prove, ``smtbmc bitwuzla``, k-induction of depth 4
+     - 29 to 92 s, run alone and beside one other proof
+     - yes: floor kept on an eviction (``count_bound_a``, 25 cycles from reset), raised requests never queued (``requests_kept_a``, 21 cycles)
+   * - ``health_table_cover``
+     - As ``health_table``
+     - The covers listed above, all reached within 42 cycles of reset
+     - cover, ``smtbmc bitwuzla``, 50 cycles
+     - 81 to 84 s
+     - not applicable
+   * - ``health_queue``
+     - ``ks_fifo`` of flops, 16 entries of 2 bits
+     - The fill matches the handshakes and the depth, ready only with room, valid only when filled
+     - prove, ``abc pdr``
+     - 2 s
+     - not tried
 
 Mutants
 -------
