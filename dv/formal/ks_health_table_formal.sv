@@ -77,11 +77,9 @@ module ks_health_table_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) (
       32'(u_table.pending_count_q) <= HealthWays * SETS));
 
-  // Check that every op in flight works on its own block's set. The table's
-  // slot kinds are its own type, so the walk visit's code is repeated here.
+  // Check that every op in flight works on its own block's set
   localparam int unsigned KeyW = DieW + BlockW;
   localparam int unsigned SetW = $clog2(SETS);
-  localparam logic [1:0] SlotWalk = 2'd3;
 
   function automatic logic [SetW-1:0] set_of(logic [KeyW-1:0] key);
     logic [SetW-1:0] folded;
@@ -125,9 +123,9 @@ module ks_health_table_formal
       u_table.c_kind_q == SlotWalk || commit_set_ok));
 
   // Check that the write in flight carries the committed line of its set
-  write_line_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!u_table.write_valid_q ||
-      u_table.write_line_q == u_table.shadow_q[u_table.write_set_q]));
+  write_committed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!u_table.write_valid ||
+      u_table.write_line == u_table.shadow_q[u_table.write_set]));
 
   // Check that the lines read and merged hold every commit but the one
   // landing now. The update stage has the same check in the table.
