@@ -1230,7 +1230,7 @@ property named.
      - As ``health_table``
      - The covers listed above, all reached within 42 cycles of reset
      - cover, ``smtbmc bitwuzla``, 50 cycles
-     - 81 to 84 s
+     - 81 to 92 s
      - not applicable
    * - ``health_queue``
      - ``ks_fifo`` of flops, 16 entries of 2 bits
