@@ -350,7 +350,8 @@ Health monitor testbench
 
 ``dv/health`` drives ``ks_health`` alone, built with 1,024 sets (enterprise)
 and with 256 sets (client). ``dv/health/run.sh BUILD_DIR [TEST...]`` builds
-both and runs every test on each with its own seed, writing
+both and runs every test on each with the seed of its place in the test list,
+so a run of a few tests uses the seeds of the full run. It writes
 ``TEST_ent.dat`` and ``TEST_cli.dat`` to the ``cov`` folder. The four source
 models push only in a cycle in which their ready is high, as the read path
 and the register file do. The refresh sink stalls at random or is held low
@@ -370,12 +371,18 @@ below are made against it.
   reason and page type of the request kept pending, a score of 0, and a count
   between the entry's count in the first cycle in which the queue had room
   and its count at the handshake.
-- ``status_o.sweep_busy`` in every cycle, reset included.
+- ``status_o.sweep_busy`` in every cycle, reset included. After reset it must
+  read 1 in exactly ``HEALTH_SETS`` + 8 cycles from the first cycle in which
+  ``rst_ni`` is high.
 - The sum of ``lost_o`` and ``status_o.floor_max`` once no event has been
   taken for 16 cycles and no sweep runs, because the specification gives no
   cycle for either. A loss counted in the last 15 cycles before a reset, or
-  at a clear whose sweep a reset cuts short, may go unreported.
-- Every ready is low in reset and falls only in the cycle after a push.
+  at a clear whose sweep a reset cuts short, may go unreported, and a loss
+  that an event taken before a reset would have caused after it may be
+  reported or not.
+- Every ready is low in reset and falls only in the cycle after a push. Each
+  is high in the second cycle out of reset unless it took a push in the
+  first, because the FIFOs are empty and the table keeps up.
   ``refresh_valid_o`` is low in reset, and ``refresh_o`` holds while it waits.
   No control output is unknown out of reset.
 - At the end of a test, every raised request has been sent or counted lost,
@@ -392,10 +399,11 @@ be kept pending with events still on their way, and sends no new event until
 every pending request has arrived. In ``walk_traffic`` the walk runs beside
 traffic that stays out of the sets holding pending requests.
 
-Where the specification is silent, the model counts a request lost when its
-entry is evicted before the request reaches the queue and the queue is full
-in that cycle (``c + 8``). A request whose entry is erased in that time is
-dropped without a count, as a pending request is.
+The model applies each event whole in cycle c + 8, its queue decision
+included, with the settings and the copy of W of the cycle c in which it was
+taken. A clear is applied eight cycles after its pulse in the same way. An
+event taken in the seven cycles after a raise therefore sees the raising
+entry as pending when the queue decision kept its request pending.
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +425,7 @@ dropped without a count, as a pending request is.
    * - ``queue_timing``
      - A request raised with the queue full and one handshake 1 to 9 cycles after its event is taken. It must be queued directly for 1 to 7 cycles and kept pending for 8 and 9
    * - ``pending_window``
-     - Four entries of one set with counts 4, 6, 7 and 8. The count-4 entry raises a request, and a fifth block of the set misses 1, 2, 4, 7, 8 or 9 cycles after the raise, with the queue empty and with it full. Until the queue decision the raising entry counts as not pending
+     - Four entries of one set with counts 4, 6, 7 and 8. The count-4 entry raises a request, and a fifth block of the set misses 1, 2, 4, 7, 8 or 9 cycles after the raise, with the queue empty and with it full. With the queue full the miss must find the raising entry pending, so it evicts the count-6 entry and nothing is lost
    * - ``settings``
      - Each step weight alone at 255, each term weight alone with its field at 0, at the end of a shift and at its largest value, 60 random weight sets with the retention threshold on the score and one above it, read-disturb thresholds of 0, 1, 37 and 0xFFFFF, retention thresholds of 0 and 0xFFFF, ``ENABLE`` clear under traffic, and every field changed every few cycles under traffic
    * - ``saturation``
@@ -433,11 +441,13 @@ dropped without a count, as a pending request is.
    * - ``arbiter``
      - All four sources on one block and a second block of its set, with erases rearming RETENTION requests at a threshold of 0, so each decode shows the count that the order of the arbiter gives
    * - ``reset``
-     - Eight resets of one to four cycles in mid-traffic, some with the port held or during a clear's sweep, with the sources offering through the reset into the first cycle after it. New events after the sweep must count from zero. Prints how often each ready was high in the first cycle after reset
+     - Eight resets of one to four cycles in mid-traffic, some with the port held or during a clear's sweep, with the sources offering through the reset into the first cycle after it. Half of them come after a change of ``wl_bits_i``, and two have a clear pulse in the first cycle after reset, which must be ignored. New events after the sweep must count from zero under a copy of W of 10. Prints how often each ready was high in the first cycle after reset
    * - ``init``
      - 300 blocks, at most four a set, counted to 35 before a reset from random initial state. One sense of each afterwards, with a threshold of 0, must raise READ_DISTURB with a count of 1
    * - ``random``
      - Twelve phases with random pools, thresholds and stalls, each with a clear, an ``ENABLE`` toggle, a reset or a ``wl_bits_i`` change during traffic
+   * - ``sweep_edges``
+     - Senses or decodes that raise at any count, taken in the cycle before a clear pulse (its request must arrive), in the cycle of the pulse, in the last cycle of the sweep (both dropped) and in the first cycle after it (it must arrive). Four rounds after a clear and four after resets of two to five cycles
 
 A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason.

@@ -8,9 +8,11 @@ jobs=${JOBS:-2}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-tests=(basic hot_sets many_sets backpressure held_port walk_traffic queue_timing pending_window
-  settings saturation erase clear split back_to_back arbiter reset init random)
+# Seeds follow the place in this list, so add new tests at its end
+all_tests=(basic hot_sets many_sets backpressure held_port walk_traffic queue_timing pending_window
+  settings saturation erase clear split back_to_back arbiter reset init random sweep_edges)
 known_list=dv/health/known_failing.txt
+tests=("${all_tests[@]}")
 if [[ $# -gt 0 ]]; then
   tests=("$@")
 fi
@@ -43,13 +45,29 @@ for size in "${sizes[@]}"; do
   fi
 done
 
+# Give a test the seed of its place in the full list
+seed_of() {
+  local index
+  for index in "${!all_tests[@]}"; do
+    if [[ ${all_tests[$index]} == "$1" ]]; then
+      echo $(($2 + 10 * (index + 1)))
+      return 0
+    fi
+  done
+  return 1
+}
+
 # Run every test on its own seed at both sizes
 for size in "${sizes[@]}"; do
   name=${size%%:*}
-  seed=$([[ $name == ent ]] && echo 3 || echo 5)
+  base=$([[ $name == ent ]] && echo 3 || echo 5)
   for test in "${tests[@]}"; do
-    seed=$((seed + 10))
     log=$build/${test}_$name.log
+    if ! seed=$(seed_of "$test" "$base"); then
+      echo "FAIL ${test}_$name (not a test of this suite)"
+      failed=$((failed + 1))
+      continue
+    fi
     echo "== ${test}_$name (seed $seed)"
     timeout 600 "$build/obj_$name/tb_health" +verilator+rand+reset+2 +verilator+seed+$seed \
       +test="$test" +seed=$seed +verilator+coverage+file+"$build/cov/${test}_$name.dat" \

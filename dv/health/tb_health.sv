@@ -117,6 +117,10 @@ module tb_health #(
   int unsigned slowest_send;
   bit ready_after_reset[4];
   bit first_after_reset;
+  longint unsigned since_reset;
+  longint unsigned left_reset_at;
+  longint unsigned sweep_seen;
+  bit sweep_timed;
   bit quiet_checked;
 
   // Keys, sets and events
@@ -380,6 +384,9 @@ module tb_health #(
       end
       prev_refresh_valid = 1'b0;
       prev_refresh_ready = 1'b0;
+      since_reset = 0;
+      sweep_seen = 0;
+      sweep_timed = 1'b0;
       model.reset();
       model.step();
     end else begin
@@ -393,6 +400,36 @@ module tb_health #(
       if (status.sweep_busy !== model.sweep_busy()) begin
         tb_fail($sformatf("status sweep %b, expected %b", status.sweep_busy, model.sweep_busy()));
       end
+
+      // Time the sweep and the readies from the first cycle out of reset. The
+      // readies are flops reset low, so each must be high from the second
+      // cycle unless it took a push in the first.
+      if (!sweep_timed && status.sweep_busy === 1'b1) sweep_seen++;
+      if (!sweep_timed && status.sweep_busy === 1'b0) begin
+        sweep_timed = 1'b1;
+        tb_check(sweep_seen == SweepCycles, $sformatf(
+                 "sweep after reset read 1 in %0d cycles, expected %0d", sweep_seen, SweepCycles));
+      end
+      if (since_reset == 0) left_reset_at = model.now;
+      if (trace && since_reset < 6) begin
+        $display("[%0d] cycle %0d out of reset: ready %b%b%b%b, sweep %b", cycle, since_reset,
+                 sense_ready, hdec_ready, mdec_ready, erase_ready, status.sweep_busy);
+      end
+      if (since_reset == 1) begin
+        logic [3:0] ready_now;
+        ready_now = {erase_ready, mdec_ready, hdec_ready, sense_ready};
+        foreach (prev_ready[i]) begin
+          if (!prev_push[i] && ready_now[i] !== 1'b1) begin
+            tb_fail($sformatf(
+                    "%s ready low in the second cycle after reset",
+                    model.source_name(
+                        health_source_e'(i)
+                    )
+                    ));
+          end
+        end
+      end
+      since_reset++;
 
       // Sources
       check_source(SourceSense, "sense", sense_ready, sense_valid);
@@ -459,7 +496,7 @@ module tb_health #(
 
   function automatic void check_lost(bit exact);
     longint unsigned low = model.lost() - model.lost_cut();
-    longint unsigned high = exact ? model.lost() : model.lost() + model.lost_unsure();
+    longint unsigned high = model.lost() + model.lost_allowed() + (exact ? 0 : model.lost_unsure());
     if (dut_lost < low || dut_lost > high) begin
       tb_fail($sformatf("lost_o counted %0d requests, expected %0d to %0d", dut_lost, low, high));
     end
@@ -480,10 +517,22 @@ module tb_health #(
     @(negedge clk);
   endtask
 
+  // Wait for the requests that the walk may have queued before their entries
+  // left, then count the others lost
+  task automatic settle_walk();
+    int unsigned waited = 0;
+    while (model.maybe_count() > 0 && waited < 2 * SweepCycles + 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    model.settle();
+  endtask
+
   // Wait for room in the source queues, and in guard mode for every pending
   // request to be sent
   task automatic feed_wait();
     int unsigned waited = 0;
+    if (guard && model.maybe_count() > 0) settle_walk();
     while (backlog() >= 4 || (guard && model.pending_total() > 0)) begin
       @(negedge clk);
       waited++;
@@ -545,13 +594,7 @@ module tb_health #(
       end
     end
 
-    // Requests that the walk may still send before their loss is certain
-    waited = 0;
-    while (model.maybe_count() > 0 && waited < 2 * SweepCycles + 200) begin
-      @(posedge clk);
-      waited++;
-    end
-    model.settle();
+    settle_walk();
     wait_cycles(QuietCycles + 2);
     check_lost(1'b1);
     tb_check(status.floor_max === model.floor_max(), $sformatf(
@@ -585,6 +628,21 @@ module tb_health #(
     @(posedge clk);
     #1;
     hold_refresh = 1'b1;
+  endtask
+
+  task automatic clear_at(longint unsigned index);
+    at_cycle(index);
+    @(negedge clk);
+    clear = 1'b1;
+    @(negedge clk);
+    clear = 1'b0;
+  endtask
+
+  // Push a sense or a decode of the block in the cycle of the given index
+  task automatic event_at(longint unsigned index, block_key_t key, bit decode);
+    at_cycle(index);
+    if (decode) send_decode(decode_of(key), 1'b0);
+    else send_sense(key, 3'd1);
   endtask
 
   // Hold the port and fill the queue with sixteen RETENTION requests
@@ -1338,11 +1396,18 @@ module tb_health #(
             pulse_clear();
             wait_cycles($urandom_range(1, 100));
           end
+          if (round % 2 == 0) wl_bits = SplitW'($urandom_range(8, 14));
           apply_reset($urandom_range(1, 4));
+
+          // A clear in the first cycle after reset is ignored, W copy included
+          if (round % 4 == 2) begin
+            clear = 1'b1;
+            @(negedge clk);
+            clear = 1'b0;
+          end
         end
       join
       foreach (ready_first[i]) if (ready_after_reset[i]) ready_first[i]++;
-      hold_refresh = 1'b0;
       drain(4 * SweepCycles + 20 * SETS + 5000);
 
       // Events after the sweep count from zero
@@ -1428,6 +1493,7 @@ module tb_health #(
         int unsigned set = set_of(random_block());
         longint unsigned taken;
         longint unsigned lost_before = model.lost();
+        longint unsigned lost_seen = dut_lost;
         int unsigned strobes[4][2] = '{'{3, 1}, '{3, 3}, '{7, 0}, '{7, 1}};
         foreach (ways[i]) ways[i] = block_in_set(set);
         pulse_clear();
@@ -1456,7 +1522,67 @@ module tb_health #(
             "[%0d] %s queue, miss %0d cycles after the raise: floor %0d, %0d lost, status floor %0d",
             cycle, full ? "full" : "empty", delays[d], model.floor_of(set),
             model.lost() - lost_before, status.floor_max);
+
+        // Check the victim worked out by hand: the count-6 way when the raising
+        // entry is pending, else the raising entry itself
+        tb_check(status.floor_max == sense_count_t'(full ? 6 : 4), $sformatf(
+                 "%s queue, miss %0d cycles after the raise: floor %0d, expected %0d",
+                 full ? "full" : "empty",
+                 delays[d],
+                 status.floor_max,
+                 full ? 6 : 4
+                 ));
+        tb_check(dut_lost == lost_seen, $sformatf(
+                 "%0d requests lost with the miss, expected none", dut_lost - lost_seen));
         drain(20 * SETS + 2000);
+      end
+    end
+  endtask
+
+  // Events taken on either side of a clear pulse and of the end of a sweep,
+  // after a clear and after a reset
+  task automatic test_sweep_edges();
+    sense_gap = 0;
+    hdec_gap = 0;
+    stall = 0;
+    for (int round = 0; round < 8; round++) begin
+      block_key_t keys[4];
+      bit decode = round % 2 == 1;
+      longint unsigned start;
+      foreach (keys[i]) keys[i] = random_block();
+      set_thresholds(1, 0);
+
+      // Taken in the cycle before the pulse, and in the cycle of the pulse
+      if (round < 4) begin
+        start = model.now + 4;
+        event_at(start - 2, keys[0], decode);
+        event_at(start - 1, keys[1], decode);
+        clear_at(start);
+      end else begin
+        send_sense(keys[0], 3'd1);
+        drain(1000);
+        apply_reset(round - 2);
+        @(posedge clk);
+        #1;
+        start = left_reset_at - 1;
+      end
+
+      // Taken in the last cycle of the sweep, and in the first after it
+      event_at(start + SweepCycles - 1, keys[2], decode);
+      event_at(start + SweepCycles, keys[3], decode);
+      drain(SweepCycles + 2000);
+      foreach (keys[i]) begin
+        int unsigned want = i == 0 || i == 3;
+        int unsigned got = count_seen(keys[i], decode ? ReasonRetention : ReasonReadDisturb);
+        if (round >= 4 && i < 2) continue;
+        tb_check(got == want, $sformatf(
+                 "round %0d, block %0d of the %s edges: %0d requests, expected %0d",
+                 round,
+                 i,
+                 round < 4 ? "clear" : "reset",
+                 got,
+                 want
+                 ));
       end
     end
   endtask
@@ -1535,6 +1661,9 @@ module tb_health #(
     fastest_send = '1;
     slowest_send = 0;
     first_after_reset = 1'b0;
+    since_reset = 0;
+    sweep_seen = 0;
+    sweep_timed = 1'b1;
     quiet_checked = 1'b0;
     foreach (pushes[i]) pushes[i] = 0;
     foreach (prev_ready[i]) begin
@@ -1570,6 +1699,7 @@ module tb_health #(
       "random": test_random();
       "queue_timing": test_queue_timing();
       "pending_window": test_pending_window();
+      "sweep_edges": test_sweep_edges();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain(4 * SweepCycles + 20 * SETS + 50000);

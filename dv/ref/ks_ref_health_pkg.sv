@@ -20,13 +20,6 @@ package ks_ref_health_pkg;
     SourceErase  = 3
   } health_source_e;
 
-  // Where an entry went while its request was on the way to the queue
-  typedef enum int {
-    GoneEvicted,
-    GoneErased,
-    GoneCleared
-  } health_gone_e;
-
   typedef struct {
     health_source_e source;
     health_sense_t  sense;
@@ -34,13 +27,14 @@ package ks_ref_health_pkg;
     health_erase_t  erase;
   } health_event_t;
 
-  // A raised request before its queue decision
+  // A taken event with the settings and key of its cycle, applied whole in
+  // the cycle of its queue decision
   typedef struct {
-    refresh_req_t req;
+    health_event_t   occurred;
+    health_cfg_t     cfg;
+    health_key_t     key;
     longint unsigned due;
-    int unsigned set;
-    int unsigned entry;
-  } health_raise_t;
+  } health_taken_t;
 
   typedef struct {
     refresh_req_t req;
@@ -99,18 +93,23 @@ package ks_ref_health_pkg;
 
     // Table
     health_set_t store[int unsigned];
+    int unsigned pending_ways[int unsigned];
     sense_count_t floor_top;
     int unsigned next_id;
-    health_gone_e gone[int unsigned];
     longint unsigned senses[health_key_t];
 
     // Requests
-    health_raise_t raises[$];
+    health_taken_t applying[$];
+    bit clear_waits;
+    longint unsigned clear_due;
     health_queued_t queue[$];
     bit head_matched;
+    bit walk_matched;
     health_maybe_t maybe[$];
     longint unsigned lost_total;
     longint unsigned lost_slack;
+    longint unsigned lost_extra;
+    bit flushing;
     health_loss_t recent_losses[$];
     int unsigned guess_total;
     string guesses_seen[$];
@@ -133,7 +132,6 @@ package ks_ref_health_pkg;
     longint unsigned saturated_count;
     longint unsigned erase_hit_count;
     longint unsigned erase_miss_count;
-    longint unsigned late_gone_count;
 
     function new(int unsigned sets);
       this.sets = sets;
@@ -145,6 +143,8 @@ package ks_ref_health_pkg;
       wl_bits = WlBitsReset;
       lost_total = 0;
       lost_slack = 0;
+      lost_extra = 0;
+      flushing = 1'b0;
       guess_total = 0;
       trace = 1'b0;
       now = 0;
@@ -159,7 +159,6 @@ package ks_ref_health_pkg;
       saturated_count = 0;
       erase_hit_count = 0;
       erase_miss_count = 0;
-      late_gone_count = 0;
       reset();
       in_reset = 1'b0;
     endfunction
@@ -210,17 +209,23 @@ package ks_ref_health_pkg;
       pop_now = 1'b1;
     endfunction
 
-    // Reset state, held in every cycle of the reset
+    // Reset state, held in every cycle of the reset. Events still on their way
+    // may have evicted a pending entry inside the monitor before the reset, so
+    // their losses are allowed but not required.
     function void reset();
+      flushing = 1'b1;
+      while (applying.size() > 0) apply(applying.pop_front());
+      flushing = 1'b0;
       foreach (recent_losses[i])
       if (recent_losses[i].due >= now) lost_slack += recent_losses[i].count;
       recent_losses.delete();
       foreach (fifo[i]) fifo[i].delete();
       pushed.delete();
       store.delete();
-      gone.delete();
+      pending_ways.delete();
       senses.delete();
-      raises.delete();
+      applying.delete();
+      clear_waits = 1'b0;
       queue.delete();
       maybe.delete();
       last_sense = 1'b0;
@@ -229,6 +234,7 @@ package ks_ref_health_pkg;
       floor_top = '0;
       next_id = 1;
       head_matched = 1'b0;
+      walk_matched = 1'b0;
       clear_now = 1'b0;
       pop_now = 1'b0;
       last_take = now;
@@ -264,6 +270,16 @@ package ks_ref_health_pkg;
       foreach (empty.way[w]) empty.way[w] = empty_way();
       empty.floor = '0;
       return empty;
+    endfunction
+
+    // Keep the count of pending ways of a set after it changes
+    function void note_pending(int unsigned set);
+      int unsigned total = 0;
+      if (store.exists(set)) begin
+        foreach (store[set].way[w]) if (store[set].way[w].pending) total++;
+      end
+      if (total > 0) pending_ways[set] = total;
+      else pending_ways.delete(set);
     endfunction
 
     function health_way_t empty_way();
@@ -306,6 +322,10 @@ package ks_ref_health_pkg;
 
     // Count losses, and remember them for as long as lost_o may still be due
     function void count_lost(int unsigned count, int unsigned window);
+      if (flushing) begin
+        lost_extra += count;
+        return;
+      end
       lost_total += count;
       while (recent_losses.size() > 0 && recent_losses[0].due < now)
       void'(recent_losses.pop_front());
@@ -327,16 +347,6 @@ package ks_ref_health_pkg;
         if (best < 0 || entry.way[w].count < entry.way[best].count) best = w;
       end
       return best;
-    endfunction
-
-    // Note where an entry went when a raised request of it is still on the way
-    function void note_gone(health_way_t way, health_gone_e why);
-      foreach (raises[i]) begin
-        if (raises[i].entry == way.id) begin
-          gone[way.id] = why;
-          late_gone_count++;
-        end
-      end
     endfunction
 
     // Take a pending request out of an entry that leaves the table. A request
@@ -412,7 +422,6 @@ package ks_ref_health_pkg;
           floor_rise_count++;
         end
         drop_pending(entry.way[way], 1'b1, LossWindow);
-        note_gone(entry.way[way], GoneEvicted);
       end
 
       entry.way[way] = empty_way();
@@ -423,6 +432,7 @@ package ks_ref_health_pkg;
       next_id++;
       if (entry.floor > floor_top) floor_top = entry.floor;
       store[set] = entry;
+      note_pending(set);
       return way;
     endfunction
 
@@ -430,25 +440,42 @@ package ks_ref_health_pkg;
       if (guesses_seen.size() < 16) guesses_seen.push_back($sformatf("cycle %0d: %s", now, what));
     endfunction
 
+    // Raise a request and decide at once whether it is queued or kept pending
     function void raise(int unsigned set, int unsigned way, refresh_reason_e reason,
                         page_t page_type, health_score_t score);
-      health_raise_t item;
+      refresh_req_t req;
+      int unsigned  held = queue.size();
+      int unsigned  walked = free_pending() + maybe.size();
       store[set].way[way].requested = 1'b1;
-      item.req.die = store[set].way[way].key[KeyW-1-:DieW];
-      item.req.block = store[set].way[way].key[BlockW-1:0];
-      item.req.page_type = page_type;
-      item.req.reason = reason;
-      item.req.count = store[set].way[way].count;
-      item.req.score = score;
-      item.due = now + RaiseLatency;
-      item.set = set;
-      item.entry = store[set].way[way].id;
-      raises.push_back(item);
+      req.die = store[set].way[way].key[KeyW-1-:DieW];
+      req.block = store[set].way[way].key[BlockW-1:0];
+      req.page_type = page_type;
+      req.reason = reason;
+      req.count = store[set].way[way].count;
+      req.score = score;
       raised_count[int'(reason)]++;
+      if (held < RefreshDepth && held + walked >= RefreshDepth) begin
+        guess_total++;
+        problem_note("queue room depends on the walk");
+      end
+      if (trace) begin
+        $display("[model %0d] %s %s", now, held < RefreshDepth ? "queue" : "keep", request_text(req
+                 ));
+      end
+      if (held < RefreshDepth) begin
+        queue.push_back('{req: req, queued: now});
+        return;
+      end
+      store[set].way[way].pending = 1'b1;
+      store[set].way[way].free = 1'b0;
+      store[set].way[way].reason = reason;
+      store[set].way[way].page_type = page_type;
+      store[set].way[way].low = store[set].way[way].count;
+      pending_ways[set] = pending_ways.exists(set) ? pending_ways[set] + 1 : 1;
+      pended_count++;
     endfunction
 
-    function void apply_sense(health_sense_t ev);
-      health_key_t key = {ev.die, block_of(ev.row)};
+    function void apply_sense(health_sense_t ev, health_key_t key, health_cfg_t settings);
       int unsigned set = set_of_key(key);
       int unsigned way = entry_of(set, key);
       longint unsigned sum = longint'(store[set].way[way].count) + longint'(ev.strobes);
@@ -463,27 +490,25 @@ package ks_ref_health_pkg;
         $display("[model %0d] sense key 0x%08x set %0d way %0d count %0d", now, key, set, way,
                  store[set].way[way].count);
       end
-      if (store[set].way[way].count >= cfg.rd_thresh && !store[set].way[way].requested) begin
+      if (store[set].way[way].count >= settings.rd_thresh && !store[set].way[way].requested) begin
         raise(set, way, ReasonReadDisturb, ev.page_type, '0);
       end
     endfunction
 
-    function void apply_decode(health_decode_t ev);
-      health_key_t   key = {ev.die, block_of(ev.row)};
+    function void apply_decode(health_decode_t ev, health_key_t key, health_cfg_t settings);
       int unsigned   set = set_of_key(key);
       int unsigned   way = entry_of(set, key);
-      health_score_t score = score_of(ev, cfg);
+      health_score_t score = score_of(ev, settings);
       if (trace) begin
         $display("[model %0d] decode key 0x%08x set %0d way %0d count %0d score %0d", now, key,
                  set, way, store[set].way[way].count, score);
       end
-      if (score >= cfg.ret_thresh && !store[set].way[way].requested) begin
+      if (score >= settings.ret_thresh && !store[set].way[way].requested) begin
         raise(set, way, ReasonRetention, ev.page_type, score);
       end
     endfunction
 
-    function void apply_erase(health_erase_t ev);
-      health_key_t key = {ev.die, ev.block};
+    function void apply_erase(health_key_t key);
       int unsigned set = set_of_key(key);
       health_set_t entry = read_set(set);
       int way = find_way(entry, key);
@@ -494,62 +519,34 @@ package ks_ref_health_pkg;
       end
       erase_hit_count++;
       drop_pending(entry.way[way], 1'b0, LossWindow);
-      note_gone(entry.way[way], GoneErased);
       entry.way[way] = empty_way();
       store[set] = entry;
+      note_pending(set);
     endfunction
 
     function int unsigned free_pending();
       int unsigned total = 0;
-      foreach (store[s]) begin
+      foreach (pending_ways[s]) begin
         foreach (store[s].way[w]) if (store[s].way[w].pending && store[s].way[w].free) total++;
       end
       return total;
     endfunction
 
-    // Queue or keep pending the requests raised eight cycles ago
-    function void decide_raises();
-      while (raises.size() > 0 && raises[0].due <= now) begin
-        health_raise_t item = raises.pop_front();
-        int unsigned held = queue.size();
-        int unsigned walked = free_pending() + maybe.size();
-        int way = -1;
-        bit to_queue;
-        if (store.exists(item.set)) begin
-          foreach (store[item.set].way[w]) begin
-            if (store[item.set].way[w].valid && store[item.set].way[w].id == item.entry) way = w;
-          end
-        end
-        if (held >= RefreshDepth) begin
-          to_queue = 1'b0;
-        end else begin
-          to_queue = 1'b1;
-          if (held + walked >= RefreshDepth) begin
-            guess_total++;
-            problem_note("queue room depends on the walk");
-          end
-        end
-        if (trace) begin
-          $display("[model %0d] %s %s", now, to_queue ? "queue" : "keep", request_text(item.req));
-        end
-        if (to_queue) begin
-          queue.push_back('{req: item.req, queued: now});
-        end else if (way >= 0) begin
-          store[item.set].way[way].pending = 1'b1;
-          store[item.set].way[way].free = 1'b0;
-          store[item.set].way[way].reason = item.req.reason;
-          store[item.set].way[way].page_type = item.req.page_type;
-          store[item.set].way[way].low = store[item.set].way[way].count;
-          pended_count++;
-        end else if (gone.exists(item.entry)) begin
-          if (gone[item.entry] == GoneCleared) count_lost(1, sets + SweepLag + LossWindow);
-          else if (gone[item.entry] == GoneEvicted) count_lost(1, LossWindow);
-          if (trace) $display("[model %0d] entry gone (%s)", now, gone[item.entry].name());
-        end else begin
-          problem($sformatf("raised request of entry %0d has no entry and no fate", item.entry));
-        end
-        gone.delete(item.entry);
-      end
+    // Apply a taken event whole, its queue decision included
+    function void apply(health_taken_t item);
+      case (item.occurred.source)
+        SourceSense: apply_sense(item.occurred.sense, item.key, item.cfg);
+        SourceErase: apply_erase(item.key);
+        default: apply_decode(item.occurred.decode, item.key, item.cfg);
+      endcase
+    endfunction
+
+    function health_key_t key_of(health_event_t ev);
+      case (ev.source)
+        SourceSense: return {ev.sense.die, block_of(ev.sense.row)};
+        SourceErase: return {ev.erase.die, ev.erase.block};
+        default: return {ev.decode.die, block_of(ev.decode.row)};
+      endcase
     endfunction
 
     // Pick the next event as the arbiter does
@@ -574,20 +571,19 @@ package ks_ref_health_pkg;
       return 1'b0;
     endfunction
 
-    function void do_clear();
+    // Sweep the table once every event taken before the clear is applied
+    function void sweep_table();
       foreach (store[s]) begin
         foreach (store[s].way[w]) begin
           if (store[s].way[w].valid) begin
             drop_pending(store[s].way[w], 1'b1, sets + SweepLag + LossWindow);
-            note_gone(store[s].way[w], GoneCleared);
           end
         end
       end
       store.delete();
+      pending_ways.delete();
       senses.delete();
       floor_top = '0;
-      w_copy = wl_bits;
-      sweep_left = sets + SweepLag;
     endfunction
 
     // End of the cycle
@@ -607,10 +603,14 @@ package ks_ref_health_pkg;
       end
       sweep_now = sweep_left > 0;
 
-      // Decide the requests due now, before the event of this cycle
-      decide_raises();
+      // Apply the event taken eight cycles ago, then a clear behind it
+      if (applying.size() > 0 && applying[0].due <= now) apply(applying.pop_front());
+      if (clear_waits && clear_due <= now) begin
+        clear_waits = 1'b0;
+        sweep_table();
+      end
 
-      // Take one event and apply it
+      // Take one event
       if (arbitrate(taken)) begin
         bit drop;
         taken_count[int'(taken.source)]++;
@@ -624,11 +624,8 @@ package ks_ref_health_pkg;
         if (drop) begin
           dropped_count++;
         end else begin
-          case (taken.source)
-            SourceSense: apply_sense(taken.sense);
-            SourceErase: apply_erase(taken.erase);
-            default: apply_decode(taken.decode);
-          endcase
+          applying.push_back('{occurred: taken, cfg: cfg, key: key_of(taken),
+                             due: now + RaiseLatency});
         end
       end
 
@@ -643,17 +640,16 @@ package ks_ref_health_pkg;
       end
       pushed.delete();
 
-      // Handshake on the refresh port
-      if (pop_now) begin
-        if (head_matched) void'(queue.pop_front());
-        else if (queue.size() > 0) void'(queue.pop_front());
-      end
+      // Handshake on the refresh port. A request of the walk leaves the queue
+      // as it stands, and a mismatch drops the head to stay in step.
+      if (pop_now && !walk_matched && queue.size() > 0) void'(queue.pop_front());
       pop_now = 1'b0;
       head_matched = 1'b0;
+      walk_matched = 1'b0;
 
       // Free pending requests once the queue has room
       if (queue.size() < RefreshDepth) begin
-        foreach (store[s]) begin
+        foreach (pending_ways[s]) begin
           foreach (store[s].way[w]) begin
             if (store[s].way[w].pending && !store[s].way[w].free) begin
               store[s].way[w].free = 1'b1;
@@ -665,7 +661,12 @@ package ks_ref_health_pkg;
 
       // Clear and sweep
       if (sweep_left > 0) sweep_left--;
-      if (clear_now && !sweep_now) do_clear();
+      if (clear_now && !sweep_now) begin
+        w_copy = wl_bits;
+        sweep_left = sets + SweepLag;
+        clear_waits = 1'b1;
+        clear_due = now + RaiseLatency;
+      end
       clear_now = 1'b0;
       now++;
     endfunction
@@ -708,7 +709,7 @@ package ks_ref_health_pkg;
         return 1'b1;
       end
       if (got.score == '0) begin
-        foreach (store[s]) begin
+        foreach (pending_ways[s]) begin
           foreach (store[s].way[w]) begin
             health_way_t way = store[s].way[w];
             if (way.pending && way.free && same_block(
@@ -716,7 +717,9 @@ package ks_ref_health_pkg;
                 ) && got.count >= way.low && got.count <= way.count) begin
               store[s].way[w].pending = 1'b0;
               store[s].way[w].free = 1'b0;
+              note_pending(s);
               walked_count++;
+              walk_matched = 1'b1;
               return 1'b1;
             end
           end
@@ -727,6 +730,7 @@ package ks_ref_health_pkg;
               ) && got.count >= maybe[i].low && got.count <= maybe[i].high) begin
             maybe.delete(i);
             walked_count++;
+            walk_matched = 1'b1;
             return 1'b1;
           end
         end
@@ -745,18 +749,12 @@ package ks_ref_health_pkg;
     // Checks and views
 
     function int unsigned outstanding();
-      int unsigned total = raises.size() + queue.size() + maybe.size();
-      foreach (store[s]) begin
-        foreach (store[s].way[w]) if (store[s].way[w].pending) total++;
-      end
-      return total;
+      return applying.size() + queue.size() + maybe.size() + pending_total();
     endfunction
 
     function int unsigned pending_total();
       int unsigned total = 0;
-      foreach (store[s]) begin
-        foreach (store[s].way[w]) if (store[s].way[w].pending) total++;
-      end
+      foreach (pending_ways[s]) total += pending_ways[s];
       return total;
     endfunction
 
@@ -774,8 +772,9 @@ package ks_ref_health_pkg;
       return queue.size();
     endfunction
 
+    // Events taken and not yet applied, each of which can raise a request
     function int unsigned raises_in_flight();
-      return raises.size();
+      return applying.size();
     endfunction
 
     function int unsigned fifo_level(health_source_e source);
@@ -784,7 +783,7 @@ package ks_ref_health_pkg;
 
     function bit idle();
       foreach (fifo[i]) if (fifo[i].size() > 0) return 1'b0;
-      return pushed.size() == 0 && raises.size() == 0;
+      return pushed.size() == 0 && applying.size() == 0 && !clear_waits;
     endfunction
 
     // No event taken for the given cycles, no sweep, nothing on its way to the queue
@@ -794,6 +793,11 @@ package ks_ref_health_pkg;
 
     function longint unsigned lost();
       return lost_total;
+    endfunction
+
+    // Losses of events that a reset cut short, which lost_o may have reported
+    function longint unsigned lost_allowed();
+      return lost_extra;
     endfunction
 
     // Losses counted just before a reset that lost_o may never have reported
