@@ -1554,10 +1554,22 @@ module tb_health #(
 
       // Taken in the cycle before the pulse, and in the cycle of the pulse
       if (round < 4) begin
+        int unsigned wl_old = w_now();
+        int unsigned wl_new = wl_old == 12 ? 9 : 12;
         start = model.now + 4;
         event_at(start - 2, keys[0], decode);
         event_at(start - 1, keys[1], decode);
-        clear_at(start);
+
+        // Change wl_bits_i in the cycle of the pulse, or in the cycle after it
+        at_cycle(start);
+        @(negedge clk);
+        clear = 1'b1;
+        if (round % 2 == 0) wl_bits = SplitW'(wl_new);
+        @(negedge clk);
+        clear = 1'b0;
+        if (round % 2 == 1) wl_bits = SplitW'(wl_new);
+        tb_check(w_now() == (round % 2 == 0 ? wl_new : wl_old), $sformatf(
+                 "round %0d: model copy of W %0d after the clear", round, w_now()));
       end else begin
         send_sense(keys[0], 3'd1);
         drain(1000);
@@ -1565,9 +1577,12 @@ module tb_health #(
         @(posedge clk);
         #1;
         start = left_reset_at - 1;
+        tb_check(w_now() == 10, $sformatf("model copy of W %0d after reset", w_now()));
       end
 
       // Taken in the last cycle of the sweep, and in the first after it
+      keys[2] = random_block();
+      keys[3] = random_block();
       event_at(start + SweepCycles - 1, keys[2], decode);
       event_at(start + SweepCycles, keys[3], decode);
       drain(SweepCycles + 2000);
