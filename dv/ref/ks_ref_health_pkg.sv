@@ -47,6 +47,7 @@ package ks_ref_health_pkg;
     sense_count_t low;
     sense_count_t high;
     bit lost_if_unseen;
+    longint unsigned since;
   } health_maybe_t;
 
   // Losses that a reset may cut short before lost_o reports them
@@ -355,7 +356,7 @@ package ks_ref_health_pkg;
       if (!way.pending) return;
       if (way.free) begin
         maybe.push_back('{req: pending_request(way), low: way.low, high: way.count,
-                        lost_if_unseen: counted});
+                        lost_if_unseen: counted, since: now});
       end else if (counted) begin
         count_lost(1, lost_window);
         if (trace) $display("[model %0d] lost pending %s", now, request_text(pending_request(way)));
@@ -697,6 +698,20 @@ package ks_ref_health_pkg;
           a.reason == b.reason;
     endfunction
 
+    // The walk queues a request only while its entry holds it, and the queue
+    // keeps its order, so a request that has not come before one queued
+    // directly after its entry left never will. The margin covers the cycles
+    // between the model's step and the table's own.
+    function void resolve_maybe(longint unsigned queued);
+      for (int i = maybe.size() - 1; i >= 0; i--) begin
+        if (maybe[i].since + RaiseLatency <= queued) begin
+          if (maybe[i].lost_if_unseen) count_lost(1, 0);
+          if (trace) $display("[model %0d] walk did not send %s", now, request_text(maybe[i].req));
+          maybe.delete(i);
+        end
+      end
+    endfunction
+
     // Match a refresh handshake against the queue, then the pending requests
     function bit check_refresh(refresh_req_t got, output string why);
       why = "";
@@ -706,6 +721,7 @@ package ks_ref_health_pkg;
           why = $sformatf("request sent in cycle %0d, queued in cycle %0d", now, queue[0].queued);
           return 1'b0;
         end
+        resolve_maybe(queue[0].queued);
         return 1'b1;
       end
       if (got.score == '0) begin
