@@ -448,6 +448,8 @@ entry as pending when the queue decision kept its request pending.
      - Twelve phases with random pools, thresholds and stalls, each with a clear, an ``ENABLE`` toggle, a reset or a ``wl_bits_i`` change during traffic
    * - ``sweep_edges``
      - Senses or decodes that raise at any count, taken in the cycle before a clear pulse (its request must arrive), in the cycle of the pulse, in the last cycle of the sweep (both dropped) and in the first cycle after it (it must arrive). Four rounds after a clear, with ``wl_bits_i`` changed in the cycle of the pulse (the copy takes the new value) or in the cycle after it (the copy keeps the old one), and four after resets of two to five cycles
+   * - ``clear_full``
+     - A request kept pending in every way of every set behind a full queue, then a clear with the port held. ``lost_o`` must count four times ``HEALTH_SETS``, and exactly the 16 queued requests must arrive afterwards
 
 A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason.

@@ -10,7 +10,8 @@ build=$(cd "$build" && pwd)
 
 # Seeds follow the place in this list, so add new tests at its end
 all_tests=(basic hot_sets many_sets backpressure held_port walk_traffic queue_timing pending_window
-  settings saturation erase clear split back_to_back arbiter reset init random sweep_edges)
+  settings saturation erase clear split back_to_back arbiter reset init random sweep_edges
+  clear_full)
 known_list=dv/health/known_failing.txt
 tests=("${all_tests[@]}")
 if [[ $# -gt 0 ]]; then

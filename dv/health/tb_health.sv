@@ -1602,6 +1602,49 @@ module tb_health #(
     end
   endtask
 
+  // Every way of every set holds a pending request when a clear drops them all
+  task automatic test_clear_full();
+    longint unsigned lost_seen;
+    int unsigned everything = HealthWays * SETS;
+    sense_gap = 0;
+    hdec_gap  = 0;
+    mdec_gap  = 0;
+    fill_queue();
+    set_thresholds(CountTop, 0);
+
+    // Four distinct blocks in each set
+    for (int unsigned set = 0; set < SETS; set++) begin
+      block_key_t taken[$];
+      while (taken.size() < HealthWays) begin
+        block_key_t key = block_in_set(set);
+        bit known = 1'b0;
+        foreach (taken[i]) if (taken[i] == key) known = 1'b1;
+        if (!known) begin
+          taken.push_back(key);
+          feed_wait();
+          send_decode(decode_of(key), chance(30));
+        end
+      end
+    end
+    settle_events(20000);
+    tb_check(model.pending_total() == everything, $sformatf(
+             "%0d requests pending, expected %0d", model.pending_total(), everything));
+
+    // Clear with the port held, then count what lost_o reported
+    lost_seen = dut_lost;
+    pulse_clear();
+    wait_sweep();
+    wait_cycles(QuietCycles + 2);
+    tb_check(dut_lost - lost_seen == everything, $sformatf(
+             "lost_o counted %0d at the clear, expected %0d", dut_lost - lost_seen, everything));
+    tb_check(model.queue_held() == RefreshDepth, "queued requests kept through the clear");
+    drain(20000);
+    tb_check(
+        requests_seen == RefreshDepth, $sformatf(
+        "%0d requests sent, expected the %0d queued before the clear", requests_seen, RefreshDepth
+        ));
+  endtask
+
   // Everything at once
   task automatic test_random();
     for (int phase = 0; phase < 12; phase++) begin
@@ -1715,6 +1758,7 @@ module tb_health #(
       "queue_timing": test_queue_timing();
       "pending_window": test_pending_window();
       "sweep_edges": test_sweep_edges();
+      "clear_full": test_clear_full();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain(4 * SweepCycles + 20 * SETS + 50000);
