@@ -1108,6 +1108,9 @@ module tb_health #(
       ev.iterations = IterW'($urandom);
       send_decode(ev, chance(50));
     end
+    settle_events(2000);
+    tb_check(model.score_saturated > 0, $sformatf("%0d scores past 16 bits", model.score_saturated
+             ));
 
     // A sum of exactly 0xFFFF, and one just below it
     value = zero_weights(value);

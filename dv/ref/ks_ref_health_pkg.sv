@@ -131,6 +131,7 @@ package ks_ref_health_pkg;
     longint unsigned evicted_pending_count;
     longint unsigned floor_rise_count;
     longint unsigned saturated_count;
+    longint unsigned score_saturated;
     longint unsigned erase_hit_count;
     longint unsigned erase_miss_count;
 
@@ -158,6 +159,7 @@ package ks_ref_health_pkg;
       evicted_pending_count = 0;
       floor_rise_count = 0;
       saturated_count = 0;
+      score_saturated = 0;
       erase_hit_count = 0;
       erase_miss_count = 0;
       reset();
@@ -307,6 +309,12 @@ package ks_ref_health_pkg;
 
     // Score of a decode event under the given settings
     function health_score_t score_of(health_decode_t ev, health_cfg_t weights);
+      longint unsigned sum = score_sum(ev, weights);
+      return sum > ScoreTop ? health_score_t'(ScoreTop) : health_score_t'(sum);
+    endfunction
+
+    // The score's sum before it saturates
+    function longint unsigned score_sum(health_decode_t ev, health_cfg_t weights);
       longint unsigned sum;
       int unsigned magnitude = 0;
       sum = longint'(weights.step_weight[int'(ev.step)]);
@@ -318,7 +326,7 @@ package ks_ref_health_pkg;
       end
       sum += longint'(weights.neg_weight) * magnitude;
       if (ev.status == StatusUncorrectable) sum += longint'(weights.unc_weight);
-      return sum > ScoreTop ? health_score_t'(ScoreTop) : health_score_t'(sum);
+      return sum;
     endfunction
 
     // Count losses, and remember them for as long as lost_o may still be due
@@ -500,6 +508,7 @@ package ks_ref_health_pkg;
       int unsigned   set = set_of_key(key);
       int unsigned   way = entry_of(set, key);
       health_score_t score = score_of(ev, settings);
+      if (score_sum(ev, settings) > ScoreTop) score_saturated++;
       if (trace) begin
         $display("[model %0d] decode key 0x%08x set %0d way %0d count %0d score %0d", now, key,
                  set, way, store[set].way[way].count, score);
