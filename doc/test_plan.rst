@@ -429,7 +429,7 @@ entry as pending when the queue decision kept its request pending.
    * - ``settings``
      - Each step weight alone at 255, each term weight alone with its field at 0, at the end of a shift and at its largest value, 60 random weight sets with the retention threshold on the score and one above it, read-disturb thresholds of 0, 1, 37 and 0xFFFFF, retention thresholds of 0 and 0xFFFF, ``ENABLE`` clear under traffic, and every field changed every few cycles under traffic
    * - ``saturation``
-     - One block read with 149,800 senses of seven strobes raises one READ_DISTURB at 0xFFFFF with the threshold at 0xFFFFF. It is then evicted by a fifth block while the other three ways are pending, so the set floor and ``status_o.floor_max`` read 0xFFFFF and the new entry starts there. Scores past 16 bits, a sum of exactly 0xFFFF and one of 0xFFFE against a threshold of 0xFFFF
+     - One block read with 149,800 senses of seven strobes raises one READ_DISTURB at 0xFFFFF with the threshold at 0xFFFFF. It is then evicted by a fifth block while the other three ways are pending, so the set floor and ``status_o.floor_max`` read 0xFFFFF and the new entry starts there. Scores past 16 bits, which the test requires, then a sum of exactly 0xFFFF and one of 0xFFFE against a threshold of 0xFFFF
    * - ``erase``
      - An erase that hits (the block raises again), one that misses, one while disabled, one during the sweep, an erase and a sense of one block pushed in the same cycle (the erase goes first, so the sense raises nothing), an erase of a pending entry (dropped and not counted lost), and erase-heavy traffic on hot sets
    * - ``clear``
