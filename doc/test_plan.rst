@@ -396,8 +396,11 @@ victim in a set that holds one, or a queue place while the queue could be
 full of them). A test fails when that count is not zero. The random tests keep
 it at zero, because the testbench holds the refresh port while a request could
 be kept pending with events still on their way, and sends no new event until
-every pending request has arrived. In ``walk_traffic`` the walk runs beside
-traffic that stays out of the sets holding pending requests.
+every pending request has arrived or been settled. A request that the walk may
+have queued before its entry left the table is settled as lost when a request
+queued directly after that has left the queue, or when it has not come after
+twice the sweep time. In ``walk_traffic`` the walk runs beside traffic that
+stays out of the sets holding pending requests.
 
 The model applies each event whole in cycle c + 8, its queue decision
 included, with the settings and the copy of W of the cycle c in which it was
@@ -452,7 +455,7 @@ entry as pending when the queue decision kept its request pending.
      - A request kept pending in every way of every set behind a full queue, then a clear with the port held. ``lost_o`` must count four times ``HEALTH_SETS``, and exactly the 16 queued requests must arrive afterwards
 
 A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
-``TEST_cli``) is reported apart, with its reason.
+``TEST_cli``) is reported apart, with its reason. The list is empty.
 
 Coverage
 --------
