@@ -399,8 +399,8 @@ be kept pending with events still on their way, and sends no new event until
 every pending request has arrived or been settled. A request that the walk may
 have queued before its entry left the table is settled as lost when a request
 queued directly after that has left the queue, or when it has not come after
-twice the sweep time and 200 cycles. In ``walk_traffic`` the walk runs beside traffic that
-stays out of the sets holding pending requests.
+twice the sweep time and 200 cycles. In ``walk_traffic`` the walk runs
+beside traffic that stays out of the sets holding pending requests.
 
 The model applies each event whole in cycle c + 8, its queue decision
 included, with the settings and the copy of W of the cycle c in which it was
