@@ -397,9 +397,10 @@ full of them). A test fails when that count is not zero. The random tests keep
 it at zero, because the testbench holds the refresh port while a request could
 be kept pending with events still on their way, and sends no new event until
 every pending request has arrived or been settled. A request that the walk may
-have queued before its entry left the table is settled as lost when a request
-queued directly after that has left the queue, or when it has not come after
-twice the sweep time and 200 cycles. In ``walk_traffic`` the walk runs
+have queued before its entry left the table is settled when a request queued
+directly after that has left the queue, or when it has not come after twice
+the sweep time and 200 cycles. It is then counted lost, unless an erase
+removed its entry. In ``walk_traffic`` the walk runs
 beside traffic that stays out of the sets holding pending requests.
 
 The model applies each event whole in cycle c + 8, its queue decision
