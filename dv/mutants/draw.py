@@ -44,6 +44,16 @@ CONFIGS = {"simulation": frozenset(), "synthesis": frozenset({"SYNTHESIS", "KS_A
 KNOWN_MACROS = {"SYNTHESIS", "KS_ASSERT_OFF", "FORMAL"}
 DIRECTIVE_RE = re.compile(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)")
 
+# Checker code that a draw never takes: an assertion, assume, cover or restrict
+# statement anywhere on a line, with its action block, a property or sequence
+# block, and a line that calls a simulation-only system task
+ASSERTION_RE = re.compile(r"\b(assert|assume|cover|restrict|expect)\b")
+CHECK_BLOCKS = {"property": "endproperty", "sequence": "endsequence", "covergroup": "endgroup",
+                "checker": "endchecker", "clocking": "endclocking"}
+CHECK_BLOCK_RE = re.compile(r"(?:default\s+)?(property|sequence|covergroup|checker|clocking)\b")
+SIM_TASK_RE = re.compile(
+    r"\$(error|fatal|warning|info|display|write|monitor|strobe|finish|stop)\b")
+
 OPERATOR_RE = re.compile(r"===|!==|==|!=|<=|>=|<<<|>>>|<<|>>|&&|\|\||->|<|>")
 ASSIGN_RE = re.compile(r"^(\s*(?:assign\s+)?[\w.$\[\]:'()+\-* ]*?[\w\])]\s*)(<=|=)(\s)")
 OPERAND = r"[!~]?[\w.$]+(?:'\([^()]*\))?(?:\[[^\[\]]*\])*"
@@ -69,6 +79,70 @@ def join_comment(code, comment):
 
 def paren_delta(text):
     return text.count("(") - text.count(")")
+
+
+def strip_comments(line, in_block):
+    """Return the code of a line without its comments, whether a block comment
+    is still open at its end, and whether the line held part of one"""
+    code = []
+    touched = in_block
+    index = 0
+    in_string = False
+    while index < len(line):
+        pair = line[index:index + 2]
+        if in_block:
+            if pair == "*/":
+                in_block = False
+                index += 2
+                continue
+            index += 1
+            continue
+        char = line[index]
+        if in_string:
+            code.append(char)
+            if char == "\\":
+                code.append(line[index + 1:index + 2])
+                index += 2
+                continue
+            in_string = char != '"'
+        elif char == '"':
+            in_string = True
+            code.append(char)
+        elif pair == "//":
+            break
+        elif pair == "/*":
+            in_block = touched = True
+            index += 2
+            continue
+        else:
+            code.append(char)
+        index += 1
+    return "".join(code).rstrip(), in_block, touched
+
+
+def opens_check_block(code):
+    """Name the keyword that closes a property, sequence or other checker
+    block opened on the line, or None"""
+    match = CHECK_BLOCK_RE.match(code)
+    return CHECK_BLOCKS[match.group(1)] if match else None
+
+
+class Statement:
+    """One skipped statement, followed to its end over nested parentheses and
+    begin-end action blocks"""
+
+    def __init__(self):
+        self.depth = 0
+        self.blocks = 0
+        self.open = True
+
+    def take(self, code):
+        self.depth += paren_delta(code)
+        words = re.findall(r"\b(begin|end)\b", code)
+        self.blocks += words.count("begin") - words.count("end")
+        ends = code.endswith(";") or re.search(r"\bend$", code)
+        self.open = self.depth > 0 or self.blocks > 0 or not ends
+        return self.open
 
 
 class Branch:
@@ -116,22 +190,18 @@ def file_candidates(path, kept_out=None):
     Lines that only a conditional block keeps out are added to kept_out."""
     in_header = in_block_comment = False
     skip_depth = 0
+    statement = None
+    check_block_end = None
     skip_until_semicolon = False
     in_typedef = 0
     macro = False
     stack = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         line = raw.rstrip()
-        stripped = line.strip()
 
-        # Skip comments and blank lines
-        if in_block_comment:
-            in_block_comment = "*/" not in stripped
-            continue
-        if stripped.startswith("/*"):
-            in_block_comment = "*/" not in stripped
-            continue
-        code, _ = split_comment(line)
+        # Skip comments and blank lines, and any line that holds part of a
+        # block comment, because an operator could change the comment alone
+        code, in_block_comment, touched = strip_comments(line, in_block_comment)
         code_stripped = code.strip()
         if not code_stripped:
             continue
@@ -142,7 +212,7 @@ def file_candidates(path, kept_out=None):
             continue
         compiled = all(all(branch.active[config] for branch in stack) for config in CONFIGS)
 
-        # Skip port lists, assertions, typedefs and parameters
+        # Skip port lists
         if re.search(r":\s*g_macro\b", code_stripped):
             macro = True
         if re.match(r"module\b", code_stripped):
@@ -150,14 +220,36 @@ def file_candidates(path, kept_out=None):
         if in_header:
             in_header = code_stripped != ");"
             continue
+
+        # Skip checker code: property and sequence blocks to their end, macro
+        # calls to their closing parenthesis, and assertion statements with
+        # their action blocks to the end of the statement
+        if check_block_end:
+            if re.match(check_block_end + r"\b", code_stripped):
+                check_block_end = None
+            continue
         if skip_depth > 0:
             skip_depth += paren_delta(code)
             continue
-        if code_stripped.startswith("`") or re.match(
-                r"(assert|assume|cover|property|sequence)\b|\w+\s*:\s*(assert|cover)\b",
-                code_stripped):
+        if statement:
+            if not statement.take(code_stripped):
+                statement = None
+            continue
+        check_block_end = opens_check_block(code_stripped)
+        if check_block_end:
+            continue
+        if code_stripped.startswith("`") or re.search(r"`KS_(ASSERT|COVER|PROVE)", code_stripped):
             skip_depth = max(paren_delta(code), 0)
             continue
+        if ASSERTION_RE.search(code_stripped) or SIM_TASK_RE.search(code_stripped):
+            statement = Statement()
+            if not statement.take(code_stripped):
+                statement = None
+            continue
+        if touched:
+            continue
+
+        # Skip typedefs and parameters
         if in_typedef:
             in_typedef += code.count("{") - code.count("}")
             continue
