@@ -1209,9 +1209,14 @@ after a check run.
 
 A draw takes only lines that both the simulations of the mutant run and
 synthesis compile. Lines inside ``ifndef KS_ASSERT_OFF``, ``ifdef FORMAL``
-and ``ifndef SYNTHESIS`` blocks are left out, and so are the lines of the
-assertion and cover macros. Row m38 was drawn before checker blocks were left
-out and stays in the table. To see which lines of a file a draw can take, and
+and ``ifndef SYNTHESIS`` blocks are left out. So is checker code wherever it
+stands: the assertion, cover and proof macros to their closing parenthesis,
+every line with an ``assert``, ``assume``, ``cover`` or ``restrict``
+statement together with its action block, property and sequence blocks, and
+lines that call a simulation-only system task such as ``$error``. Blank
+lines, comments and any line that holds part of a block comment are never
+drawn. Row m38 was drawn before checker blocks were left out and stays in the
+table. To see which lines of a file a draw can take, and
 which lines its blocks keep out, run the draw script with ``--candidates``. It
 writes nothing:
 
@@ -1290,14 +1295,22 @@ the number of cores:
    * - ``enc_core``
      - ``dv/enc/tb_enc_core.sv``
      - ``MAX_Z`` = 256
+   * - ``health``
+     - ``dv/health/tb_health.sv``, run at both sizes, and a row is killed when either run fails
+     - 1,024 sets, then 256 sets
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
 
-The seeds are those of each suite's own run script, and the encoder unit
+The seeds are those of each suite's own run script. The encoder unit
 testbench counts its seeds from 600 in the order of its test list, as its run
-script does. A top-level row stops at
-three times its test's unmutated cycle count, plus 200,000 cycles.
+script does. The health monitor testbench gives the n-th test of its list the
+seed 3 + 10n at 1,024 sets and 5 + 10n at 256 sets, also as its run script
+does. A top-level row stops at three times its test's unmutated cycle count,
+plus 200,000 cycles. A health row stops, at each size, at three times the
+cycle stamp of the last line its test printed unmutated, plus 20,000 cycles,
+because the health testbench simulates only about 1,000 cycles a second and
+its own limit would end at the wall clock.
 
 The read timeout sweep testbench, ``dv/recovery/tb_recovery_timer.sv``, was
 added to kill m09 and runs from ``dv/recovery/run.sh``. Its ``basic`` test

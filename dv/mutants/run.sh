@@ -88,6 +88,12 @@ seed_of() {
       seed=$(grep -E '^small_tests=' "$tree/dv/staging/run.sh" | grep -oE "\"$test [0-9]+\"" |
         grep -oE '[0-9]+' | head -n 1)
       ;;
+    health)
+      # Count the enterprise seed from 3 in steps of 10 in the order of the
+      # suite's test list, as its script does. The client seed is two above it.
+      seed=$(sed -n '/^tests=(/,/)/p' "$tree/dv/health/run.sh" | sed -e 's/tests=//' |
+        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 3 + 10 * NR }')
+      ;;
   esac
   echo "${seed:-}"
 }
@@ -142,6 +148,15 @@ build_model() {
         rtl/ks_pkg.sv rtl/lib/ks_fifo.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_ram_1r1w.sv \
         rtl/lib/ks_crc32.sv rtl/stripe/*.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv \
         dv/lib/ks_tb_stream_source.sv dv/stripe/tb_stripe.sv --top-module tb_stripe
+      ;;
+    health)
+      # Build the enterprise table in the object folder and the client table below it
+      verilator "${vflags[@]}" -GSETS=1024 -f rtl/health/ks_health.f dv/lib/ks_unit_tb_pkg.sv \
+        dv/lib/ks_tb_reset.sv dv/ref/ks_ref_health_pkg.sv dv/health/tb_health.sv \
+        --top-module tb_health || return 1
+      verilator "${vflags[@]}" -Mdir "$obj/cli" -GSETS=256 -f rtl/health/ks_health.f \
+        dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_health_pkg.sv \
+        dv/health/tb_health.sv --top-module tb_health
       ;;
     member_path)
       verilator "${vflags[@]}" -Irtl/lib rtl/ks_pkg.sv rtl/lib/*.sv rtl/intake/ks_intake.sv \
@@ -223,6 +238,10 @@ run_test() {
     echo error
     return
   fi
+  if [[ $suite == health ]]; then
+    run_health "$tree" "$test" "$obj" "$log" "$seed"
+    return
+  fi
   case $suite in
     lib) ;;
     hard_dec) args=(+verilator+seed+7 +test="$test" +cycles=400000) ;;
@@ -250,6 +269,49 @@ run_test() {
   else
     echo fail
   fi
+}
+
+# Run one health test at the enterprise size, then the client size, in one
+# log, and print pass only when both pass: tree, test, object folder, log, seed
+run_health() {
+  local tree=$1 test=$2 obj=$3 log=$4 seed=$5 size sim rc runs=0 cycles args
+  local baseline_log=$out/baseline/health_$test.log
+  : >"$log"
+  for size in ent cli; do
+    runs=$((runs + 1))
+    sim=$obj/sim
+    if [[ $size == cli ]]; then
+      sim=$obj/cli/sim
+      seed=$((seed + 2))
+    fi
+    echo "== ${test}_$size (seed $seed)" >>"$log"
+
+    # Stop a hung mutant at three times the cycle of the last line that its
+    # test printed unmutated, plus 20,000 cycles. The testbench simulates
+    # about 1,000 cycles a second, so its own limit of 3,000,000 cycles would
+    # end at the wall clock, which is no kill.
+    args=()
+    if [[ $tree != "$out/baseline/tree" ]]; then
+      cycles=$(awk -v head="== ${test}_$size " 'index($0, head) == 1 { on = 1; next }
+        /^== / { on = 0 }
+        on && match($0, /^\[[0-9]+\]/) { last = substr($0, 2, RLENGTH - 2) }
+        END { print last }' "$baseline_log" 2>/dev/null)
+      [[ -n $cycles ]] && args=(+cycles=$((3 * cycles + 20000)))
+    fi
+    timeout "$run_limit" "$sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
+      +seed="$seed" "${args[@]}" >>"$log" 2>&1
+    rc=$?
+    if ((rc == 124)); then
+      echo timeout
+      return
+    fi
+    if ((rc != 0)) || (($(grep -cE "^$test: [0-9]+ passed, 0 failed$" "$log") != runs)) ||
+      grep -qE "^ERROR|%Error|%Fatal|[Aa]ssertion .*failed" "$log"; then
+      echo fail
+      return
+    fi
+  done
+  echo pass
 }
 
 # Name what stopped a failing run: a check, the cycle watchdog, or nothing recognised
@@ -381,7 +443,7 @@ mutant() {
   printf '%-4s %-9s %-24s %-22s build %3d s, run %3d s  %s\n' "$id" "$unit" "$status" \
     "$suite:$test" "$build_time" "$run_time" "${detail:0:110}"
 }
-export -f model_of seed_of build_model run_test kill_cause copy_tree mutant_tree apply_row \
+export -f model_of seed_of build_model run_test run_health kill_cause copy_tree mutant_tree apply_row \
   baseline_model mutant
 export root out run_limit build_limit build_jobs top_jobs
 
