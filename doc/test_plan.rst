@@ -1363,6 +1363,11 @@ kills it, found by running the row against every test of the suite. A full
 builds (load average about 7 on 8 cores), killed 34 rows and reported m24 and
 m38 as waived in 806 s, of which 224 s were the unmutated builds and tests.
 
+The three health monitor rows m41 to m43 were drawn on the health RTL of
+e67b6e7 with ``python3 dv/mutants/draw.py --add 3 --units health``, from the
+script's fixed seed (the ``shuf`` random source made from the string
+``kingsnake-ldpc mutants``), and committed before any run.
+
 m24 and m38 are the two waivers. m24 resets the read data register to all ones
 instead of zero, so PRDATA differs only while PREADY is low, in reset and in
 the first cycle after it. APB4 leaves PRDATA undefined there and the specification gives
