@@ -1366,7 +1366,13 @@ m38 as waived in 806 s, of which 224 s were the unmutated builds and tests.
 The three health monitor rows m41 to m43 were drawn on the health RTL of
 e67b6e7 with ``python3 dv/mutants/draw.py --add 3 --units health``, from the
 script's fixed seed (the ``shuf`` random source made from the string
-``kingsnake-ldpc mutants``), and committed before any run.
+``kingsnake-ldpc mutants``), and committed before any run. They were then run
+alone with ``MUTANT_CORES=2 dv/mutants/run.sh build/mutants m41 m42 m43``, which
+killed all three in 347 s, of which 296 s were the unmutated build of both
+sizes and its tests. m41 and m43 end on the testbench's drain limit, with
+requests that the reference model expects still missing, and m42 fails the
+table's check that no event enters the pipeline before the sweep after reset
+ends. Each row's test is the one that the draw picked.
 
 m24 and m38 are the two waivers. m24 resets the read data register to all ones
 instead of zero, so PRDATA differs only while PREADY is low, in reset and in
@@ -1658,6 +1664,27 @@ the two equivalent.
      - control
      - ``enc_core:reload``
      - Killed by an assertion
+   * - m41
+     - health
+     - ``ks_health_way_select.sv``
+     - invert-if
+     - datapath
+     - ``health:many_sets``
+     - Killed by the cycle watchdog
+   * - m42
+     - health
+     - ``ks_health_events.sv``
+     - stuck
+     - control
+     - ``health:arbiter``
+     - Killed by an assertion
+   * - m43
+     - health
+     - ``ks_health_way_select.sv``
+     - drop-term
+     - control
+     - ``health:many_sets``
+     - Killed by the cycle watchdog
 
 Gate-level check
 ----------------
