@@ -1269,9 +1269,14 @@ after a check run.
 
 A draw takes only lines that both the simulations of the mutant run and
 synthesis compile. Lines inside ``ifndef KS_ASSERT_OFF``, ``ifdef FORMAL``
-and ``ifndef SYNTHESIS`` blocks are left out, and so are the lines of the
-assertion and cover macros. Row m38 was drawn before checker blocks were left
-out and stays in the table. To see which lines of a file a draw can take, and
+and ``ifndef SYNTHESIS`` blocks are left out. So is checker code wherever it
+stands: the assertion, cover and proof macros to their closing parenthesis,
+every line with an ``assert``, ``assume``, ``cover`` or ``restrict``
+statement together with its action block, property and sequence blocks, and
+lines that call a simulation-only system task such as ``$error``. Blank
+lines, comments and any line that holds part of a block comment are never
+drawn. Row m38 was drawn before checker blocks were left out and stays in the
+table. To see which lines of a file a draw can take, and
 which lines its blocks keep out, run the draw script with ``--candidates``. It
 writes nothing:
 
@@ -1350,14 +1355,22 @@ the number of cores:
    * - ``enc_core``
      - ``dv/enc/tb_enc_core.sv``
      - ``MAX_Z`` = 256
+   * - ``health``
+     - ``dv/health/tb_health.sv``, run at both sizes, and a row is killed when either run fails
+     - 1,024 sets, then 256 sets
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
 
-The seeds are those of each suite's own run script, and the encoder unit
+The seeds are those of each suite's own run script. The encoder unit
 testbench counts its seeds from 600 in the order of its test list, as its run
-script does. A top-level row stops at
-three times its test's unmutated cycle count, plus 200,000 cycles.
+script does. The health monitor testbench gives the n-th test of its list the
+seed 3 + 10n at 1,024 sets and 5 + 10n at 256 sets, also as its run script
+does. A top-level row stops at three times its test's unmutated cycle count,
+plus 200,000 cycles. A health row stops, at each size, at three times the
+cycle stamp of the last line its test printed unmutated, plus 20,000 cycles,
+because the health testbench simulates only about 1,000 cycles a second and
+its own limit would end at the wall clock.
 
 The read timeout sweep testbench, ``dv/recovery/tb_recovery_timer.sv``, was
 added to kill m09 and runs from ``dv/recovery/run.sh``. Its ``basic`` test
@@ -1409,6 +1422,17 @@ kills it, found by running the row against every test of the suite. A full
 ``MUTANT_CORES=4 make mutants`` on b35dd5b, without ccache and beside other
 builds (load average about 7 on 8 cores), killed 34 rows and reported m24 and
 m38 as waived in 806 s, of which 224 s were the unmutated builds and tests.
+
+The three health monitor rows m41 to m43 were drawn on the health RTL of
+e67b6e7 with ``python3 dv/mutants/draw.py --add 3 --units health``, from the
+script's fixed seed (the ``shuf`` random source made from the string
+``kingsnake-ldpc mutants``), and committed before any run. They were then run
+alone with ``MUTANT_CORES=2 dv/mutants/run.sh build/mutants m41 m42 m43``, which
+killed all three in 347 s, of which 296 s were the unmutated build of both
+sizes and its tests. m41 and m43 end on the testbench's drain limit, with
+requests that the reference model expects still missing, and m42 fails the
+table's check that no event enters the pipeline before the sweep after reset
+ends. Each row's test is the one that the draw picked.
 
 m24 and m38 are the two waivers. m24 resets the read data register to all ones
 instead of zero, so PRDATA differs only while PREADY is low, in reset and in
@@ -1700,6 +1724,27 @@ the two equivalent.
      - control
      - ``enc_core:reload``
      - Killed by an assertion
+   * - m41
+     - health
+     - ``ks_health_way_select.sv``
+     - invert-if
+     - datapath
+     - ``health:many_sets``
+     - Killed by the cycle watchdog
+   * - m42
+     - health
+     - ``ks_health_events.sv``
+     - stuck
+     - control
+     - ``health:arbiter``
+     - Killed by an assertion
+   * - m43
+     - health
+     - ``ks_health_way_select.sv``
+     - drop-term
+     - control
+     - ``health:many_sets``
+     - Killed by the cycle watchdog
 
 Gate-level check
 ----------------
