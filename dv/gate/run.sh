@@ -104,7 +104,7 @@ t0=$SECONDS
       dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
       dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv \
       dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv \
-      dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
+      dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/top/tb_top.sv \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       --top-module tb_top -Mdir "$work/top_obj" -o tb_top
 ) > "$work/top_build.log" 2>&1

@@ -83,12 +83,24 @@ tests=(
   "program_no_acquire 190"
   "program_boundary_error 191"
   "program_open_race 192"
+  "health_regs 201"
+  "health_hot_set 202"
+  "health_held 203"
+  "health_erase_tracker 204"
+  "health_erase_disabled 205"
+  "health_split 206"
+  "health_same_block 207"
+  "health_stripe 208"
+  "health_refresh_bp 209"
+  "health_reset 210"
+  "health_clear 211"
+  "health_meet 212"
 )
 
 case $build in
   ent)
     define=""
-    tests+=("throughput 131" "soft_rate 149" "program_throughput 186")
+    tests+=("throughput 131" "throughput_health 132" "soft_rate 149" "program_throughput 186")
     ;;
   cli) define="+define+KS_CLIENT" ;;
   *)
@@ -142,7 +154,7 @@ else
         -f "$filelist" \
         dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv \
         dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv \
-        dv/tb/ks_tb_chan.sv dv/top/tb_top.sv \
+        dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/top/tb_top.sv \
         --top-module tb_top -Mdir "$build_dir/obj" -o tb_top
   ) >"$build_dir/build.log" 2>&1
   if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
@@ -233,7 +245,7 @@ export -f simulate compare_digests run_one
 export build_dir root timing_check
 
 # Start the longest tests first, so that the run does not end on one of them
-longest=(throughput cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
+longest=(throughput throughput_health cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
   release_race stripe_one erased_run soft_interleave correctable)
 ordered=()
 for name in "${longest[@]}"; do

@@ -138,6 +138,10 @@ module tb_top;
   logic pd_tvalid, pd_tready;
   beat_t pd_tdata;
   logic pd_tlast;
+  logic refresh_valid, refresh_ready;
+  refresh_req_t refresh;
+  logic mdec_valid, mdec_ready;
+  health_decode_t mdec;
 
   // Generate the clock
   initial clk = 0;
@@ -219,7 +223,50 @@ module tb_top;
       .pd_tready_i  (pd_tready),
       .pd_tdata_o   (pd_tdata),
       .pd_tlast_o   (pd_tlast),
+      .refresh_valid_o(refresh_valid),
+      .refresh_ready_i(refresh_ready),
+      .refresh_o      (refresh),
       .irq_o       (irq)
+  );
+
+  // Take member decode events from inside the block, which the netlist does not keep
+`ifdef KS_GATE
+  localparam int unsigned HealthSets = 256;
+  assign mdec_valid = 1'b0;
+  assign mdec_ready = 1'b0;
+  assign mdec = '0;
+`else
+  localparam int unsigned HealthSets = BuildMaxZ >= 256 ? 1024 : 256;
+  assign mdec_valid = u_dut.u_ldpc.health_mdec_valid;
+  assign mdec_ready = u_dut.u_ldpc.health_mdec_ready;
+  assign mdec = u_dut.u_ldpc.health_mdec;
+`endif
+
+  ks_tb_health #(
+      .SETS    (HealthSets),
+      .NUM_DIES(NumDies)
+  ) u_health (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .freq_valid_i   (freq_valid),
+      .freq_ready_i   (freq_ready),
+      .freq_i         (freq),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_i          (cpl),
+      .mdec_valid_i   (mdec_valid),
+      .mdec_ready_i   (mdec_ready),
+      .mdec_i         (mdec),
+      .paddr_i        (paddr),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .pwdata_i       (pwdata),
+      .pready_i       (pready),
+      .pslverr_i      (pslverr),
+      .refresh_valid_i(refresh_valid),
+      .refresh_ready_o(refresh_ready),
+      .refresh_i      (refresh)
   );
 
   ks_tb_apb u_apb (
@@ -946,6 +993,7 @@ module tb_top;
   `include "tb_stripe_tests.svh"
   `include "tb_prog_tests.svh"
   `include "tb_prog_flow_tests.svh"
+  `include "tb_health_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1041,6 +1089,20 @@ module tb_top;
   `KS_RUN_TEST(prog_flow_tests, program_no_acquire)
   `KS_RUN_TEST(prog_flow_tests, program_boundary_error)
   `KS_RUN_TEST(prog_flow_tests, program_open_race)
+
+  `KS_RUN_TEST(health_tests, health_regs)
+  `KS_RUN_TEST(health_tests, health_hot_set)
+  `KS_RUN_TEST(health_tests, health_held)
+  `KS_RUN_TEST(health_tests, health_erase_tracker)
+  `KS_RUN_TEST(health_tests, health_erase_disabled)
+  `KS_RUN_TEST(health_tests, health_split)
+  `KS_RUN_TEST(health_tests, health_same_block)
+  `KS_RUN_TEST(health_tests, health_stripe)
+  `KS_RUN_TEST(health_tests, health_refresh_bp)
+  `KS_RUN_TEST(health_tests, health_reset)
+  `KS_RUN_TEST(health_tests, health_clear)
+  `KS_RUN_TEST(health_tests, health_meet)
+  `KS_RUN_TEST(health_tests, throughput_health)
 
   `undef KS_RUN_TEST
 
