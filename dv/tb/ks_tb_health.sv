@@ -164,6 +164,7 @@ module ks_tb_health
   int unsigned access_waits;
   longint unsigned ret_blocks[$];
   longint unsigned member_cycles[$];
+  int member_dies[$];
 
   // Refresh sink controls
   int unsigned ready_percent = 100;
@@ -694,6 +695,7 @@ module ks_tb_health
     mdec_fifo.push_back(ev);
     member_events++;
     member_cycles.push_back(at);
+    member_dies.push_back(int'(m.die));
   endfunction
 
   function automatic void on_sense(flash_req_t f, longint unsigned at);

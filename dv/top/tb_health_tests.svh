@@ -120,7 +120,7 @@ class health_tests extends stripe_tests;
     wait_sweep("start");
     set_health(rd, ret);
     if (enable) reg_write(AddrHealthCtrl, 32'h1);
-    note($sformatf("health: monitor %s, read-disturb threshold %0d, retention threshold %0d",
+    note($sformatf("health: monitor %0s, read-disturb threshold %0d, retention threshold %0d",
                    enable ? "enabled" : "disabled", rd, ret));
   endtask
 
@@ -337,23 +337,23 @@ class health_tests extends stripe_tests;
     die = 12;
     block = 77;
     other = 78;
-    start_stripe(4);
+    start_stripe(12);
     wait_sweep("health_erase_tracker");
     set_health(100000, 0);
     reg_write(AddrHealthCtrl, 32'h1);
 
-    // Recover two groups and page types of the block, and a neighbour, at the retry offsets
+    // Recover two groups and page types of the block, and a neighbour, at the retry entry of
+    // -20 steps, so that the tracker holds negative offsets
     shift_die(die);
+    ks_nand_vt_pkg::die_shift[die] = -ShiftedBy;
     row = block << 10;
     void'(submit_at(die, row | 8, 0));
     void'(submit_at(die, row | 16, 1));
     void'(submit_at(die, (other << 10) | 8, 0));
     wait_jobs(200_000, "health_erase_tracker recovery");
-    for (int t = first_tag(); t < int'(next_tag); t++) begin
-      if (jobs.exists(t) && jobs[t].completed) begin
-        note($sformatf("health_erase_tracker: tag 0x%04x step %0d offsets %0d", t,
-                       jobs[t].cpl.step, signed'(jobs[t].cpl.offsets[0])));
-      end
+    foreach (jobs[t]) begin
+      note($sformatf("health_erase_tracker: tag 0x%04x status %0d step %0d offset %0d", t,
+                     jobs[t].cpl.status, jobs[t].cpl.step, signed'(jobs[t].cpl.offsets[0])));
     end
 
     // A later read of the key hits at the tracker's offsets, with an offset term
@@ -378,6 +378,7 @@ class health_tests extends stripe_tests;
 
     // The neighbour keeps its entry
     shift_die(die);
+    ks_nand_vt_pkg::die_shift[die] = -ShiftedBy;
     d = submit_at(die, (other << 10) | 9, 0);
     wait_jobs(200_000, "health_erase_tracker neighbour");
     require(signed'(jobs[int'(d.tag)].cpl.offsets[0]) < 0, "neighbour block still hits");
@@ -459,7 +460,7 @@ class health_tests extends stripe_tests;
   static task test_health_same_block();
     longint unsigned span_off;
     longint unsigned span_on;
-    start_health(100000, 16'hFFFF, 0);
+    start_health(40, 16'hFFFF, 0);
     u_chan.req_ready_percent = 100;
     u_chan.latency_min = '{300, 400};
     u_chan.latency_max = '{300, 400};
@@ -471,6 +472,7 @@ class health_tests extends stripe_tests;
     require(span_on <= span_off + span_off / 20 + 8,
             "flash request rate with the monitor enabled within 5 % of the rate without it");
     finish_health("health_same_block");
+    require(u_health.stat_rd == 1, "the block's request raised during the run");
   endtask
 
   // H7: members stopped by a second failure make no decode event
@@ -514,6 +516,17 @@ class health_tests extends stripe_tests;
                        die));
       end
     end
+    foreach (run_of(a).members[k]) begin
+      ks_ref_stripe_pkg::member_run m;
+      m = run_of(a).members[k];
+      if (m.last_end > jobs[int'(a.tag)].cpl_cycle) begin
+        foreach (u_health.member_dies[i]) begin
+          if (u_health.member_dies[i] == first_die + k) begin
+            fail($sformatf("health_stripe: member %0d read past the failure and made an event", k));
+          end
+        end
+      end
+    end
     require(u_health.member_events >= 1, "the failing member's own decode made an event");
     require(u_health.member_events < width - 1, "stopped members made no event");
     require(late_events == 0, "no member event after the stripe job completed");
@@ -527,19 +540,23 @@ class health_tests extends stripe_tests;
     int die;
     start_stripe(4);
     wait_sweep("health_refresh_bp");
-    set_health(3, 120);
+    set_health(12, 120);
     reg_write(AddrHealthCtrl, 32'h1);
-    u_health.ready_percent = 25;
+    u_health.ready_percent = 5;
     die = 40;
+
+    // Blocks of the first die are read often, those of the shifted die end uncorrectable
     shift_die(die + 1);
     for (int round = 0; round < 4; round++) begin
       for (int i = 0; i < 40; i++) begin
-        void'(read_block(die + (i % 2), 900 + i));
+        if (i % 2 == 0) repeat (3) void'(read_block(die, 900 + i));
+        else void'(read_block(die + 1, 900 + i));
       end
-      repeat ($urandom_range(3000, 500)) @(posedge clk);
+      repeat ($urandom_range(2000, 500)) @(posedge clk);
+      u_health.ready_percent = round % 2 ? 5 : 40;
     end
     wait_jobs(600_000, "health_refresh_bp");
-    note($sformatf("health_refresh_bp: %0d requests seen so far, %0d pending kept",
+    note($sformatf("health_refresh_bp: %0d requests seen so far, %0d kept pending",
                    u_health.requests_seen, u_health.pending_raised));
     finish_health("health_refresh_bp");
     require(u_health.stat_rd > 0 && u_health.stat_ret > 0, "both reasons sent");
@@ -643,16 +660,17 @@ class health_tests extends stripe_tests;
     die = 30;
     start_health(4, 16'hFFFF);
 
-    // Erases of blocks whose reads are in flight
-    for (int round = 0; round < 6; round++) begin
-      for (int i = 0; i < 12; i++) void'(read_block(die, 400 + (i % 3)));
-      repeat ($urandom_range(600, 100)) @(posedge clk);
-      for (int b = 0; b < 3; b++) erase_block(die, 400 + b);
+    // Erases back to back while reads of the same blocks stream
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 60; i++) void'(read_block(die, 400 + (i % 3)));
+      repeat ($urandom_range(500, 200)) @(posedge clk);
+      for (int e = 0; e < 8; e++) erase_block(die, 400 + (e % 3));
       wait_walk("health_meet");
     end
     wait_jobs(200_000, "health_meet erase and reads");
     note($sformatf("health_meet: %0d erases taken while a read event waited",
                    u_health.erase_contended));
+    require(u_health.erase_contended > 0, "an erase taken ahead of a waiting read event");
 
     // An erase during the sweep is dropped by the monitor and still walked by the tracker
     for (int i = 0; i < 4; i++) void'(read_block(die, 420));
