@@ -267,6 +267,32 @@ unless noted.
      - Eight rounds of stripes of 32, 31, 32 and 16 members (32 stripe jobs), with up to 2 x ``MEMBER_CTX`` host jobs kept in flight until every stripe job has completed, a shorter channel latency and write responses delayed by 1 to 60 cycles, so that the verdicts of written and member payloads meet at the post-decode check. Every job must complete OK. A monitor in ``dv/top/tb_top.sv`` watches the verdict merge inside ``ks_postdec`` in every test and fails when the verdicts taken at two meetings in a row are of the same kind, because the specification makes them alternate. The test prints the number of meetings
    * - ``stripe_stop_decode``
      - Members stopped by stripe rebuild while their decodes run and must fail. Two stripe jobs, whose own reads end in an error beat, each have one member on a held die that reads an erased page. Once the other members have ended their reads with uncorrectable planes, the held read is let go, the ERASED member fails the stripe, and the others are stopped in mid-decode. In the first stripe (width 4, ``READ_BUDGET`` = 4) two members decode hard reads, and in the second (width 3) one member decodes its soft read, sent there by ``READ_BUDGET`` = 2, ``RETRY_COUNT`` = 0 and ``VALLEY_MAX`` = 0. ``HARD_CTRL`` and ``SOFT_CTRL`` raise both iteration limits to 255 so that every stop arrives before the decode ends. The completion port is held while each stripe fails and is ready 30 % of the time otherwise. Each job must complete UNCORRECTABLE at step stripe with its own read only, zero iterations, corrected bits and syndrome weight and the offsets of its read, and ``STAT_CPL`` must count it only at the handshake. Each stopped member must send one UNCORRECTABLE finish on ``mfin`` and make no read or tracker lookup after its decode. ``STAT_READS``, ``STAT_SOFT_READS`` and the tracker lookups must rise by exactly the reads and lookups made before the stops, and ``STAT_HARD_ITER``, ``STAT_HARD_CORR``, ``STAT_SOFT_ITER`` and ``STAT_SOFT_CORR`` by the reference model's decodes of those reads. A monitor in ``dv/top/tb_top.sv`` counts the failed decodes that recovery takes for a stopped member context, and the test requires one for each stopped member
+   * - ``health_regs``
+     - ``CAP2.HEALTH``, reset values and read-back of every health register with two patterns, a clear that reads back as 0 with ``ENABLE`` written and ``SWEEP`` set, writes of ``HEALTH_STATUS`` and of the four health counters refused with ``ErrApbReadOnly``, ``HEALTH_ERASE`` reading 0, ``WALK`` set after erases and ``STAT_ERASES`` counting them until ``STAT_CLEAR``. In the client build an erase of die 32 is refused with ``ErrApbValue``
+   * - ``health_hot_set``
+     - Eight blocks of one die whose keys fall in one set, read in turn 36 times each against a read-disturb threshold of 12. Fails unless entries are evicted, the floor rises and every block is requested
+   * - ``health_held``
+     - The refresh port held while 24 blocks in sets of their own raise a request each, so that 16 are queued and eight kept pending. Four blocks of one set are then kept pending and a fifth block of the set evicts one of them, which must be counted in ``STAT_REFRESH_LOST``. Once the port opens, every other request must arrive exactly once
+   * - ``health_erase_tracker``
+     - A die shifted by -20 steps recovers two wordline groups and page types of a block, and one group of the neighbouring block, at the retry entry of -20, and a later read of the key hits at those offsets. After ``HEALTH_ERASE`` and ``WALK`` reading 0, with the die clean again, a read of each key of the block must use the descriptor's offsets (all 0), the first completing at the first read, and the block's next RETENTION request, at a threshold of 0, must carry a score with no offset term. The neighbour must still hit
+   * - ``health_erase_disabled``
+     - A block read up to a threshold of 6, then erased while ``ENABLE`` is clear, and read up to the threshold again after ``ENABLE`` is set. Fails unless a second READ_DISTURB request comes
+   * - ``health_split``
+     - ``TRACKER_SPLIT.WL_BITS`` written from 10 to 11 between six reads of each of two blocks that W = 11 merges, against a threshold of 10. No request may come until a clear, after which the same reads raise one request for the merged block
+   * - ``health_same_block``
+     - 64 reads of one block at a fixed channel latency and no backpressure, first with the monitor disabled and then enabled with a threshold of 40. The span of the 64 flash request handshakes with the monitor enabled may exceed the span without it by at most 5 % plus 8 cycles, and the block must raise exactly one request
+   * - ``health_stripe``
+     - A stripe of 32 members whose job's own read and member 0 fail, with a retention threshold of 200 that every uncorrectable decode reaches. RETENTION requests may name only the job's die and member 0's die, no member event may come after the job's completion, no member whose read ended after that completion may have an event, and the failing member's own decode must make one
+   * - ``health_refresh_bp``
+     - Refresh ready at 5 % and 40 % in turns while one die reads its blocks three times a round against a threshold of 12 and a die shifted by 20 steps ends its jobs UNCORRECTABLE against a retention threshold of 120. Fails unless both reasons are sent and requests are stalled
+   * - ``health_reset``
+     - Two rounds of a reset with requests queued at a stalled refresh port and reads in flight, a ``HEALTH_STATUS`` read presented in the first cycle after the reset (it must read 0x1), the health registers and counters back at their reset values, and ten READ_DISTURB requests of traffic after the sweep
+   * - ``health_clear``
+     - A clear with 16 requests queued at a held port, pending requests and reads going on. ``SWEEP`` must read 1 and ``FLOOR`` 0 after the clear. Fails unless pending requests are counted lost and events are dropped during the sweep
+   * - ``health_meet``
+     - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
+   * - ``throughput_health``
+     - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost
 
 Stripe rebuild in the model
 ---------------------------
@@ -279,6 +305,48 @@ the offsets of its last read, zero iterations, corrected bits and syndrome
 weight). Without that model a member read or a rebuilt job fails the test.
 Member read errors may be logged or not, because a member stopped after a
 failure may have its outstanding read end after the stop.
+
+Media health at the top level
+-----------------------------
+
+The health model (``dv/tb/ks_tb_health.sv``) sits beside the scoreboard in
+``tb_top`` and follows the monitor from the ports alone. It takes a sense event
+at every flash request handshake, a decode event at every completion handshake
+with status OK, UNCORRECTABLE or WRITE_ERROR (with the die, row and page type of
+the job's descriptor), and an erase event in the cycle before ``pready_o`` of
+every accepted ``HEALTH_ERASE`` write. It arbitrates them as the specification
+states, drops those taken while disabled, in a clear pulse or during a sweep,
+and applies each in cycle c + 8 of its take. The table, floors, requested bits,
+pending requests, the refresh queue of 16 and the copy of W follow the register
+writes that it sees on APB. Member decode events are not visible at the ports,
+so the model takes them from ``u_dut.u_ldpc.health_mdec_valid``,
+``health_mdec_ready`` and ``health_mdec``. The netlist does not keep these
+wires, so in a ``KS_GATE`` build ``health_stripe`` fails at once and no other
+health test is run at gate level.
+
+Every request at the refresh port is checked in every test, health or not. A
+request queued directly must match the model's next one exactly and come no
+earlier than the cycle after it was queued. A request sent by the walk may
+come in any order, with the reason and page type of the pending request, a
+score of 0 and a count between its count when it was raised and its current
+count. Any other request fails the test, and so does a predicted request that
+has not arrived when the test ends. While requests could be queued by the
+walk, the model cannot tell whether a new raise finds the queue full, and it
+then accepts the request either way. A victim choice that depends on whether
+the walk already took a pending request fails the test, because the ports do
+not show it. At the end of each health test the port is opened, and
+``STAT_REFRESH_RD``, ``STAT_REFRESH_RET``, ``STAT_REFRESH_LOST``,
+``STAT_ERASES`` and ``HEALTH_STATUS.FLOOR`` must equal the model's counts. The
+model also counts the senses of each block since its erase, the last clear or
+reset, and fails when a stored count falls below them or when they reach the
+read-disturb threshold before the block has raised a request.
+
+The refresh sink is ready by default. A test can hold it low or stall it at a
+chosen rate, drawn from a private stream, so that the other timing draws of
+every test stay where they were. The health tests start the monitor only after
+``HEALTH_STATUS.SWEEP`` reads 0, because the specification gives the end of the
+sweep after reset only to within a few cycles, and the model fails an enabled
+event within four cycles of its estimate.
 
 Statistics saturation
 ---------------------

@@ -481,6 +481,7 @@ class health_tests extends stripe_tests;
     fail("health_stripe needs the member decode events, which the netlist does not keep");
 `else
     desc_t a;
+    ks_ref_stripe_pkg::stripe_run run;
     int first_die;
     int width;
     longint unsigned late_events;
@@ -516,9 +517,10 @@ class health_tests extends stripe_tests;
                        die));
       end
     end
-    foreach (run_of(a).members[k]) begin
+    run = run_of(a);
+    foreach (run.members[k]) begin
       ks_ref_stripe_pkg::member_run m;
-      m = run_of(a).members[k];
+      m = run.members[k];
       if (m.last_end > jobs[int'(a.tag)].cpl_cycle) begin
         foreach (u_health.member_dies[i]) begin
           if (u_health.member_dies[i] == first_die + k) begin
