@@ -359,15 +359,16 @@ module ks_tb_health
   endfunction
 
   // Raise a request of an entry, queued or kept pending by the queue bounds
-  function automatic void raise(int unsigned index, refresh_reason_e reason, logic [PageTypeW-1:0] page_type,
-                                int unsigned score, longint unsigned at);
+  function automatic void raise(int unsigned index, refresh_reason_e reason,
+                                logic [PageTypeW-1:0] page_type, int unsigned score,
+                                longint unsigned at);
     entry_t e;
     int unsigned low, high;
     e = table_q[index];
     e.requested = 1;
     raised_total++;
     raised_since[longint'(e.key)] = 1;
-    low  = queue_low();
+    low = queue_low();
     high = low + walk_maybe();
     if (high < QueueDepth) begin
       queued_t q;
@@ -379,8 +380,15 @@ module ks_tb_health
       q.req.score = 16'(score);
       q.queued = at;
       expected.push_back(q);
-      ks_tb_pkg::debug($sformatf("health model: %s request of %s queued, count %0d score %0d",
-                                 reason.name(), key_text(e.key), e.count, score));
+      ks_tb_pkg::debug($sformatf(
+                       "health model: %s request of %s queued, count %0d score %0d",
+                       reason.name(),
+                       key_text(
+                           e.key
+                       ),
+                       e.count,
+                       score
+                       ));
     end else begin
       e.pending = 1;
       e.either = low < QueueDepth;
@@ -390,8 +398,14 @@ module ks_tb_health
       e.raise_count = e.count;
       e.raise_score = score;
       pending_raised++;
-      ks_tb_pkg::debug($sformatf("health model: %s request of %s kept pending%s", reason.name(),
-                                 key_text(e.key), e.either ? " or queued" : ""));
+      ks_tb_pkg::debug($sformatf(
+                       "health model: %s request of %s kept pending%s",
+                       reason.name(),
+                       key_text(
+                           e.key
+                       ),
+                       e.either ? " or queued" : ""
+                       ));
     end
     table_q[index] = e;
   endfunction
@@ -442,9 +456,10 @@ module ks_tb_health
       victim = victim_of(set, 0);
       if (victim_of(set, 1) != victim) begin
         unsure++;
-        ks_tb_pkg::fail($sformatf(
-                        "health model: victim in set %0d depends on when the walk took a pending request",
-                        set));
+        ks_tb_pkg::fail(
+            $sformatf(
+            "health model: victim in set %0d depends on when the walk took a pending request", set
+            ));
       end
       e = table_q[set*Ways+victim];
       if (e.valid) begin
@@ -474,15 +489,26 @@ module ks_tb_health
       table_q[set*Ways+hit] = e;
       true_senses[key] = (true_senses.exists(key) ? true_senses[key] : 0) + op.ev.strobes;
       if (e.count < true_senses[key]) begin
-        ks_tb_pkg::fail($sformatf("health model: count %0d of %s below its %0d senses", e.count,
-                                  key_text(op.key), true_senses[key]));
+        ks_tb_pkg::fail($sformatf(
+                        "health model: count %0d of %s below its %0d senses",
+                        e.count,
+                        key_text(
+                            op.key
+                        ),
+                        true_senses[key]
+                        ));
       end
       if (!e.requested && e.count >= op.rd_thresh) begin
         raise(set * Ways + hit, ReasonReadDisturb, op.ev.page_type, 0, at);
       end
       if (true_senses[key] >= op.rd_thresh && !raised_since.exists(key)) begin
-        ks_tb_pkg::fail($sformatf("health model: %s reached %0d senses with no request",
-                                  key_text(op.key), true_senses[key]));
+        ks_tb_pkg::fail($sformatf(
+                        "health model: %s reached %0d senses with no request",
+                        key_text(
+                            op.key
+                        ),
+                        true_senses[key]
+                        ));
       end
     end else begin
       if (!table_q[set*Ways+hit].requested && op.score >= op.ret_thresh) begin
@@ -537,8 +563,9 @@ module ks_tb_health
     op.rd_thresh = rd_thresh;
     op.ret_thresh = ret_thresh;
     op.taken = at;
-    if (ev.kind == EvDecode && op.score != score_of(ev, step_weight, {term_weight[31:24], 8'd0,
-                                                                       term_weight[15:0]})) begin
+    if (ev.kind == EvDecode && op.score != score_of(
+            ev, step_weight, {term_weight[31:24], 8'd0, term_weight[15:0]}
+        )) begin
       offset_terms++;
     end
     ops.push_back(op);
@@ -560,8 +587,14 @@ module ks_tb_health
     // Queued directly, in order
     if (expected.size() > 0 && expected[0].req == r) begin
       if (at <= expected[0].queued) begin
-        ks_tb_pkg::fail($sformatf("refresh: request of %s sent in cycle %0d, queued in %0d",
-                                  key_text(key), at, expected[0].queued));
+        ks_tb_pkg::fail($sformatf(
+                        "refresh: request of %s sent in cycle %0d, queued in %0d",
+                        key_text(
+                            key
+                        ),
+                        at,
+                        expected[0].queued
+                        ));
       end
       void'(expected.pop_front());
       return;
@@ -579,7 +612,14 @@ module ks_tb_health
         if (!direct && (r.score != 0 || r.count < e.raise_count || r.count > e.count)) begin
           ks_tb_pkg::fail($sformatf(
                           "refresh: walk request of %s has count %0d score %0d, expected count %0d to %0d and score 0",
-                          key_text(key), r.count, r.score, e.raise_count, e.count));
+                          key_text(
+                              key
+                          ),
+                          r.count,
+                          r.score,
+                          e.raise_count,
+                          e.count
+                          ));
         end
         e.pending = 0;
         e.either = 0;
@@ -598,12 +638,24 @@ module ks_tb_health
     end
     ks_tb_pkg::fail($sformatf(
                     "refresh: unpredicted request %s reason %s page type %0d count %0d score %0d%s",
-                    key_text(key), r.reason.name(), r.page_type, r.count, r.score,
+                    key_text(
+                        key
+                    ),
+                    r.reason.name(),
+                    r.page_type,
+                    r.count,
+                    r.score,
                     expected.size() > 0 ? $sformatf(
-                    ", expected %s %s page type %0d count %0d score %0d",
-                    key_text(key_of(expected[0].req.die, expected[0].req.block)),
-                    expected[0].req.reason.name(), expected[0].req.page_type,
-                    expected[0].req.count, expected[0].req.score) : ""));
+                        ", expected %s %s page type %0d count %0d score %0d",
+                        key_text(
+                            key_of(expected[0].req.die, expected[0].req.block)
+                        ),
+                        expected[0].req.reason.name(),
+                        expected[0].req.page_type,
+                        expected[0].req.count,
+                        expected[0].req.score
+                    ) : ""
+                    ));
   endfunction
 
   // Take register writes as they complete
@@ -659,7 +711,7 @@ module ks_tb_health
   // Decode event of a completion, from its job's descriptor
   function automatic void on_cpl(cpl_t c, longint unsigned at);
     event_t ev;
-    desc_t d;
+    desc_t  d;
     if (!(c.status inside {StatusOk, StatusUncorrectable, StatusWriteError})) return;
     if (!ks_ref_pkg::jobs.exists(int'(c.tag))) begin
       ks_tb_pkg::fail($sformatf("health model: completion of unknown tag 0x%04x", c.tag));
@@ -759,7 +811,8 @@ module ks_tb_health
 
       // Refresh port
       if ($isunknown(refresh_valid_i)) ks_tb_pkg::fail("refresh: valid unknown");
-      if (refresh_valid_i === 1'b1 && $isunknown(refresh_i)) ks_tb_pkg::fail("refresh: unknown bits");
+      if (refresh_valid_i === 1'b1 && $isunknown(refresh_i))
+        ks_tb_pkg::fail("refresh: unknown bits");
       if (stalled && (refresh_valid_i !== 1'b1 || refresh_i !== held)) begin
         ks_tb_pkg::fail("refresh: request changed or dropped while stalled");
       end

@@ -44,8 +44,7 @@ class health_tests extends stripe_tests;
   endfunction
 
   // Queue one job of profile 1 at a chosen die, row and page type
-  static function desc_t submit_at(int die, int row, int page, bit zero_offsets = 0,
-                                   bit push = 1);
+  static function desc_t submit_at(int die, int row, int page, bit zero_offsets = 0, bit push = 1);
     desc_t d;
     ref_profile p;
     ref_cw_set set;
@@ -120,8 +119,12 @@ class health_tests extends stripe_tests;
     wait_sweep("start");
     set_health(rd, ret);
     if (enable) reg_write(AddrHealthCtrl, 32'h1);
-    note($sformatf("health: monitor %0s, read-disturb threshold %0d, retention threshold %0d",
-                   enable ? "enabled" : "disabled", rd, ret));
+    note($sformatf(
+         "health: monitor %0s, read-disturb threshold %0d, retention threshold %0d",
+         enable ? "enabled" : "disabled",
+         rd,
+         ret
+         ));
   endtask
 
   // Wait until every predicted request has left
@@ -133,7 +136,10 @@ class health_tests extends stripe_tests;
       if (cycle - start > limit) begin
         fail($sformatf(
              "%s: %0d predicted requests and %0d pending never came at the refresh port",
-             what, u_health.expected.size(), u_health.pending_count()));
+             what,
+             u_health.expected.size(),
+             u_health.pending_count()
+             ));
         return;
       end
     end
@@ -144,13 +150,14 @@ class health_tests extends stripe_tests;
     repeat (40) @(posedge clk);
     reg_expect(AddrStatRefreshRd, 32'(u_health.stat_rd), '1, {what, " STAT_REFRESH_RD"});
     reg_expect(AddrStatRefreshRet, 32'(u_health.stat_ret), '1, {what, " STAT_REFRESH_RET"});
-    reg_expect(AddrStatRefreshLost, 32'(u_health.stat_lost + u_health.stragglers.size()), '1,
-               {what, " STAT_REFRESH_LOST"});
+    reg_expect(AddrStatRefreshLost, 32'(u_health.stat_lost + u_health.stragglers.size()), '1, {
+               what, " STAT_REFRESH_LOST"});
     reg_expect(AddrStatErases, 32'(u_health.stat_erases), '1, {what, " STAT_ERASES"});
     reg_read(AddrHealthStatus, status);
     if (status[27:8] !== 20'(u_health.floor_max)) begin
-      fail($sformatf("%s: HEALTH_STATUS.FLOOR reads %0d, expected %0d", what, status[27:8],
-                     u_health.floor_max));
+      fail($sformatf(
+           "%s: HEALTH_STATUS.FLOOR reads %0d, expected %0d", what, status[27:8], u_health.floor_max
+           ));
     end
   endtask
 
@@ -162,14 +169,23 @@ class health_tests extends stripe_tests;
     wait_requests(what);
     check_health_stats(what);
     if (u_health.unsure != 0) begin
-      fail($sformatf("%s: %0d model decisions depended on timing the ports do not show", what,
-                     u_health.unsure));
+      fail($sformatf(
+           "%s: %0d model decisions depended on timing the ports do not show", what, u_health.unsure
+           ));
     end
     note($sformatf(
          "%s: %0d requests seen (%0d from the walk), %0d raised, %0d lost, %0d kept pending, %0d evictions, %0d erase hits, %0d events dropped, %0d member events",
-         what, u_health.requests_seen, u_health.arrived_walk, u_health.raised_total,
-         u_health.lost_sure, u_health.pending_raised, u_health.evictions, u_health.erase_hits,
-         u_health.events_dropped, u_health.member_events));
+         what,
+         u_health.requests_seen,
+         u_health.arrived_walk,
+         u_health.raised_total,
+         u_health.lost_sure,
+         u_health.pending_raised,
+         u_health.evictions,
+         u_health.erase_hits,
+         u_health.events_dropped,
+         u_health.member_events
+         ));
     check_idle(what);
   endtask
 
@@ -235,8 +251,8 @@ class health_tests extends stripe_tests;
     reg_expect(AddrHealthErase, 32'h0, '1, "HEALTH_ERASE after writes");
     reg_expect(AddrHealthStatus, 32'h2, 32'h2, "HEALTH_STATUS.WALK after erases");
     if (NumDies < 128) begin
-      reg_write_refused(AddrHealthErase, {24'h1, 1'b0, 7'(NumDies)}, ErrApbValue,
-                        {12'b0, AddrHealthErase}, "HEALTH_ERASE of a die out of range");
+      reg_write_refused(AddrHealthErase, {24'h1, 1'b0, 7'(NumDies)}, ErrApbValue, {
+                        12'b0, AddrHealthErase}, "HEALTH_ERASE of a die out of range");
     end
     wait_walk("health_regs");
     reg_expect(AddrStatErases, 32'd3, '1, "STAT_ERASES");
@@ -304,8 +320,12 @@ class health_tests extends stripe_tests;
     wait_jobs(200_000, "health_held fifth block");
     repeat (50) @(posedge clk);
     require(u_health.lost_evicted >= 1, "a pending request lost with its entry");
-    note($sformatf("health_held: %0d queued, %0d pending, %0d lost before the port opens",
-                   u_health.expected.size(), u_health.pending_count(), u_health.lost_sure));
+    note($sformatf(
+         "health_held: %0d queued, %0d pending, %0d lost before the port opens",
+         u_health.expected.size(),
+         u_health.pending_count(),
+         u_health.lost_sure
+         ));
 
     // Open the port and expect every request once
     u_health.hold = 0;
@@ -334,7 +354,7 @@ class health_tests extends stripe_tests;
     int other;
     int row;
     desc_t d;
-    die = 12;
+    die   = 12;
     block = 77;
     other = 78;
     start_stripe(12);
@@ -352,15 +372,21 @@ class health_tests extends stripe_tests;
     void'(submit_at(die, (other << 10) | 8, 0));
     wait_jobs(200_000, "health_erase_tracker recovery");
     foreach (jobs[t]) begin
-      note($sformatf("health_erase_tracker: tag 0x%04x status %0d step %0d offset %0d", t,
-                     jobs[t].cpl.status, jobs[t].cpl.step, signed'(jobs[t].cpl.offsets[0])));
+      note($sformatf(
+           "health_erase_tracker: tag 0x%04x status %0d step %0d offset %0d",
+           t,
+           jobs[t].cpl.status,
+           jobs[t].cpl.step,
+           signed'(jobs[t].cpl.offsets[0])
+           ));
     end
 
     // A later read of the key hits at the tracker's offsets, with an offset term
     d = submit_at(die, row | 9, 0);
     wait_jobs(200_000, "health_erase_tracker hit");
-    require(jobs[int'(d.tag)].cpl.step == StepFirstRead && signed'(jobs[int'(d.tag)].cpl.offsets[0]) < 0,
-            "read of the key at the tracker's negative offsets before the erase");
+    require(
+        jobs[int'(d.tag)].cpl.step == StepFirstRead && signed'(jobs[int'(d.tag)].cpl.offsets[0]) < 0,
+        "read of the key at the tracker's negative offsets before the erase");
 
     // Erase the block and wait for the walk, with fresh data on the die
     erase_block(die, block);
@@ -370,8 +396,10 @@ class health_tests extends stripe_tests;
     ks_nand_vt_pkg::die_sigma[die] = 2.5;
     d = submit_at(die, row | 10, 0, 1);
     wait_jobs(200_000, "health_erase_tracker after the walk");
-    require(jobs[int'(d.tag)].cpl.offsets == '0, "first read after the walk at the descriptor's offsets");
-    require(jobs[int'(d.tag)].cpl.step == StepFirstRead, "read after the walk OK at the first read");
+    require(jobs[int'(d.tag)].cpl.offsets == '0,
+            "first read after the walk at the descriptor's offsets");
+    require(jobs[int'(d.tag)].cpl.step == StepFirstRead,
+            "read after the walk OK at the first read");
     d = submit_at(die, row | 17, 1, 1);
     wait_jobs(200_000, "health_erase_tracker second group");
     require(jobs[int'(d.tag)].cpl.offsets == '0, "second group of the block misses after the walk");
@@ -467,8 +495,11 @@ class health_tests extends stripe_tests;
     u_desc.gap_percent = 0;
     measure_block_reads(0, span_off);
     measure_block_reads(1, span_on);
-    note($sformatf("health_same_block: 64 reads of one block in %0d cycles disabled, %0d enabled",
-                   span_off, span_on));
+    note($sformatf(
+         "health_same_block: 64 reads of one block in %0d cycles disabled, %0d enabled",
+         span_off,
+         span_on
+         ));
     require(span_on <= span_off + span_off / 20 + 8,
             "flash request rate with the monitor enabled within 5 % of the rate without it");
     finish_health("health_same_block");
@@ -507,14 +538,17 @@ class health_tests extends stripe_tests;
     repeat (200) @(posedge clk);
     u_health.hold = 0;
     wait_requests("health_stripe");
-    note($sformatf("health_stripe: %0d member decode events, %0d retention requests",
-                   u_health.member_events, u_health.stat_ret));
+    note($sformatf(
+         "health_stripe: %0d member decode events, %0d retention requests",
+         u_health.member_events,
+         u_health.stat_ret
+         ));
     foreach (u_health.ret_blocks[i]) begin
       int die;
       die = int'(u_health.ret_blocks[i] >> 24);
       if (die != first_die + 3 && die != first_die) begin
-        fail($sformatf("health_stripe: retention request for die %0d, a member that was stopped",
-                       die));
+        fail($sformatf(
+             "health_stripe: retention request for die %0d, a member that was stopped", die));
       end
     end
     run = run_of(a);
@@ -558,8 +592,11 @@ class health_tests extends stripe_tests;
       u_health.ready_percent = round % 2 ? 5 : 40;
     end
     wait_jobs(600_000, "health_refresh_bp");
-    note($sformatf("health_refresh_bp: %0d requests seen so far, %0d kept pending",
-                   u_health.requests_seen, u_health.pending_raised));
+    note($sformatf(
+         "health_refresh_bp: %0d requests seen so far, %0d kept pending",
+         u_health.requests_seen,
+         u_health.pending_raised
+         ));
     finish_health("health_refresh_bp");
     require(u_health.stat_rd > 0 && u_health.stat_ret > 0, "both reasons sent");
     require(u_health.stalls > 20, "requests held by backpressure");
@@ -577,8 +614,11 @@ class health_tests extends stripe_tests;
         void'(read_block(die, 500 + i));
       end
       while (u_health.expected.size() < 4 && cycle < watchdog_limit) @(posedge clk);
-      note($sformatf("health_reset: reset with %0d requests queued and %0d reads in flight",
-                     u_health.expected.size(), u_chan.in_flight()));
+      note($sformatf(
+           "health_reset: reset with %0d requests queued and %0d reads in flight",
+           u_health.expected.size(),
+           u_chan.in_flight()
+           ));
       @(negedge clk);
       rst_n = 0;
       repeat (3) @(negedge clk);
@@ -595,8 +635,11 @@ class health_tests extends stripe_tests;
         rst_n = 1;
         wait (apb_done > id);
         if (apb_slverr || apb_rdata !== 32'h1) begin
-          fail($sformatf("health_reset: first access read HEALTH_STATUS 0x%08x (slverr %0d)",
-                         apb_rdata, apb_slverr));
+          fail($sformatf(
+               "health_reset: first access read HEALTH_STATUS 0x%08x (slverr %0d)",
+               apb_rdata,
+               apb_slverr
+               ));
         end
       end
       u_apb.idle_max = 3;
@@ -670,8 +713,8 @@ class health_tests extends stripe_tests;
       wait_walk("health_meet");
     end
     wait_jobs(200_000, "health_meet erase and reads");
-    note($sformatf("health_meet: %0d erases taken while a read event waited",
-                   u_health.erase_contended));
+    note($sformatf(
+         "health_meet: %0d erases taken while a read event waited", u_health.erase_contended));
     require(u_health.erase_contended > 0, "an erase taken ahead of a waiting read event");
 
     // An erase during the sweep is dropped by the monitor and still walked by the tracker
@@ -690,8 +733,8 @@ class health_tests extends stripe_tests;
       start = cycle;
       erase_block(die, 430 + i);
       if (i == 0 && u_health.erase_waits != 2) begin
-        fail($sformatf("health_meet: erase write took %0d wait states, expected 2",
-                       u_health.erase_waits));
+        fail($sformatf(
+             "health_meet: erase write took %0d wait states, expected 2", u_health.erase_waits));
       end
       if (cycle - start > longest) longest = cycle - start;
     end
@@ -715,8 +758,12 @@ class health_tests extends stripe_tests;
       end
     join_none
     test_throughput();
-    note($sformatf("throughput_health: %0d requests queued, %0d kept pending, %0d lost, none taken",
-                   u_health.expected.size(), u_health.pending_count(), u_health.lost_sure));
+    note($sformatf(
+         "throughput_health: %0d requests queued, %0d kept pending, %0d lost, none taken",
+         u_health.expected.size(),
+         u_health.pending_count(),
+         u_health.lost_sure
+         ));
     require(u_health.requests_seen == 0, "refresh port held throughout");
     require(u_health.raised_total > 16, "requests raised while the port was held");
     finish_health("throughput_health");
