@@ -241,7 +241,13 @@ class health_tests extends stripe_tests;
       reg_write_refused(a, 32'h1, ErrApbReadOnly, {12'b0, a}, "health statistics write");
     end
 
-    // Erase notifications: counted, read as 0, a die out of range refused
+    // Erase notifications: counted, read as 0, a die out of range refused. The tracker discards
+    // a notification during its own sweep after reset, which outlasts the monitor's in the client
+    // build, so wait for it first.
+    begin
+      logic [31:0] busy;
+      do reg_read(AddrTrackerStatus, busy); while (busy[0]);
+    end
     for (int i = 0; i < 3; i++) begin
       longint unsigned start;
       start = cycle;
@@ -579,7 +585,7 @@ class health_tests extends stripe_tests;
     set_health(12, 120);
     reg_write(AddrHealthCtrl, 32'h1);
     u_health.ready_percent = 5;
-    die = 40;
+    die = 24;
 
     // Blocks of the first die are read often, those of the shifted die end uncorrectable
     shift_die(die + 1);
