@@ -221,7 +221,7 @@ class top_tests extends top_env;
           12'h09C,
           12'h0B8,
           12'h0BC,
-          12'h0D0,
+          12'h0F0,
           12'h180,
           12'h1FC,
           12'h208,
