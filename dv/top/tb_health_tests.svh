@@ -580,22 +580,27 @@ class health_tests extends stripe_tests;
   // Random backpressure on the refresh port with both reasons raised
   static task test_health_refresh_bp();
     int die;
+    int ready[4] = '{30, 3, 20, 3};
     start_stripe(4);
     wait_sweep("health_refresh_bp");
-    set_health(12, 120);
+    set_health(6, 100);
     reg_write(AddrHealthCtrl, 32'h1);
-    u_health.ready_percent = 5;
     die = 24;
 
-    // Blocks of the first die are read often, those of the shifted die end uncorrectable
+    // Blocks of the first die are read often. The second die recovers at the retry entry of
+    // -20 steps, which scores a retention request on its first decode.
     shift_die(die + 1);
+    ks_nand_vt_pkg::die_shift[die+1] = -ShiftedBy;
     for (int round = 0; round < 4; round++) begin
+      u_health.ready_percent = ready[round];
+      u_health.hold = round == 1;
       for (int i = 0; i < 40; i++) begin
         if (i % 2 == 0) repeat (3) void'(read_block(die, 900 + i));
         else void'(read_block(die + 1, 900 + i));
       end
-      repeat ($urandom_range(2000, 500)) @(posedge clk);
-      u_health.ready_percent = round % 2 ? 5 : 40;
+      repeat ($urandom_range(2000, 1500)) @(posedge clk);
+      u_health.hold = 0;
+      repeat ($urandom_range(1000, 500)) @(posedge clk);
     end
     wait_jobs(600_000, "health_refresh_bp");
     note($sformatf(
@@ -606,6 +611,7 @@ class health_tests extends stripe_tests;
     finish_health("health_refresh_bp");
     require(u_health.stat_rd > 0 && u_health.stat_ret > 0, "both reasons sent");
     require(u_health.stalls > 20, "requests held by backpressure");
+    require(u_health.arrived_walk > 0, "requests kept pending and sent by the walk");
   endtask
 
   // Reset with requests queued and reads in flight, then an access in the first cycle after it
