@@ -579,26 +579,26 @@ class health_tests extends stripe_tests;
 
   // Random backpressure on the refresh port with both reasons raised
   static task test_health_refresh_bp();
-    int die;
     int ready[4] = '{30, 3, 20, 3};
-    start_stripe(4);
+    start_stripe(12);
     wait_sweep("health_refresh_bp");
     set_health(6, 100);
     reg_write(AddrHealthCtrl, 32'h1);
-    die = 24;
 
-    // Blocks of the first die are read often. The second die recovers at the retry entry of
-    // -20 steps, which scores a retention request on its first decode.
-    shift_die(die + 1);
-    ks_nand_vt_pkg::die_shift[die+1] = -ShiftedBy;
+    // Blocks on eight dies are read three times a round. Four dies recover at the retry entry
+    // of -20 steps, which scores a retention request on the first decode of each block.
+    for (int d = 16; d < 20; d++) begin
+      shift_die(d);
+      ks_nand_vt_pkg::die_shift[d] = -ShiftedBy;
+    end
     for (int round = 0; round < 4; round++) begin
       u_health.ready_percent = ready[round];
       u_health.hold = round == 1;
       for (int i = 0; i < 40; i++) begin
-        if (i % 2 == 0) repeat (3) void'(read_block(die, 900 + i));
-        else void'(read_block(die + 1, 900 + i));
+        if (i % 2 == 0) repeat (3) void'(read_block(4 + (i / 2) % 8, 900 + i));
+        else void'(read_block(16 + (i / 2) % 4, 900 + i));
       end
-      repeat ($urandom_range(2000, 1500)) @(posedge clk);
+      repeat ($urandom_range(6000, 5000)) @(posedge clk);
       u_health.hold = 0;
       repeat ($urandom_range(1000, 500)) @(posedge clk);
     end
