@@ -582,7 +582,7 @@ class health_tests extends stripe_tests;
     int ready[4] = '{30, 3, 20, 3};
     start_stripe(12);
     wait_sweep("health_refresh_bp");
-    set_health(6, 100);
+    set_health(6, 100, 32'h2850_0C02, 32'hF0A0_7044, 32'hC803_112A);
     reg_write(AddrHealthCtrl, 32'h1);
 
     // Blocks on eight dies are read three times a round. Four dies recover at the retry entry
