@@ -284,7 +284,7 @@ unless noted.
    * - ``health_stripe``
      - A stripe of 32 members whose job's own read and member 0 fail, with a retention threshold of 200 that every uncorrectable decode reaches. RETENTION requests may name only the job's die and member 0's die, no member event may come after the job's completion, no member whose read ended after that completion may have an event, and the failing member's own decode must make one
    * - ``health_refresh_bp``
-     - Four rounds of reads with the refresh port ready 30 %, 3 %, 20 % and 3 % of cycles, and held for the first 5,000 cycles or more of the second round. Eight dies read 20 blocks three times a round against a threshold of 6, and four dies shifted by -20 steps recover 20 other blocks at the retry entry of -20, which scores above the retention threshold of 100 with step weights 0x28500C02 and 0xF0A07044 and term weights 0xC803112A. Fails unless both reasons are sent, requests are stalled, and some are kept pending and sent by the walk
+     - Four rounds of reads with the refresh port ready 30 %, 3 %, 20 % and 3 % of cycles, and held in the second round for at least 5,000 cycles and until a request is kept pending (40,000 cycles at most). Eight dies read 20 blocks three times a round against a threshold of 6, and four dies shifted by -20 steps recover 20 other blocks at the retry entry of -20, which scores above the retention threshold of 100 with step weights 0x28500C02 and 0xF0A07044 and term weights 0xC803112A. Fails unless both reasons are sent, requests are stalled, and some are kept pending and sent by the walk
    * - ``health_reset``
      - Two rounds of a reset with requests queued at a stalled refresh port and reads in flight, a ``HEALTH_STATUS`` read presented in the first cycle after the reset (it must read 0x1), the health registers and counters back at their reset values, and ten READ_DISTURB requests of traffic after the sweep
    * - ``health_clear``

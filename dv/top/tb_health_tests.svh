@@ -599,6 +599,12 @@ class health_tests extends stripe_tests;
         else void'(read_block(16 + (i / 2) % 4, 900 + i));
       end
       repeat ($urandom_range(6000, 5000)) @(posedge clk);
+
+      // Hold on until a request is kept pending
+      for (int wait_cycles = 0; u_health.hold && wait_cycles < 40000; wait_cycles++) begin
+        if (u_health.pending_count() > 0) break;
+        @(posedge clk);
+      end
       u_health.hold = 0;
       repeat ($urandom_range(1000, 500)) @(posedge clk);
     end
