@@ -329,13 +329,12 @@ request queued directly must match the model's next one exactly and come no
 earlier than the cycle after it was queued. A request sent by the walk may
 come in any order, with the reason and page type of the pending request, a
 score of 0 and a count between its count when it was raised and its current
-count. Any other request fails the test, and so does a predicted request that
-has not arrived when the test ends. While requests could be queued by the
+count. Any other request fails the test. While requests could be queued by the
 walk, the model cannot tell whether a new raise finds the queue full, and it
 then accepts the request either way. A victim choice that depends on whether
 the walk already took a pending request fails the test, because the ports do
-not show it. At the end of each health test the port is opened, and
-``STAT_REFRESH_RD``, ``STAT_REFRESH_RET``, ``STAT_REFRESH_LOST``,
+not show it. At the end of each health test the port is opened, every
+predicted request must arrive within 100,000 cycles, and ``STAT_REFRESH_RD``, ``STAT_REFRESH_RET``, ``STAT_REFRESH_LOST``,
 ``STAT_ERASES`` and ``HEALTH_STATUS.FLOOR`` must equal the model's counts. The
 model also counts the senses of each block since its erase, the last clear or
 reset, and fails when a stored count falls below them or when they reach the
