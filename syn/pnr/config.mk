@@ -87,8 +87,10 @@ export PLACE_DENSITY     = $(KS_DENSITY)
 # run between them. With 4 um gaps the profile's 15 list RAM macros left no
 # row between them, and the cells of the list read moved up to 169 um when the
 # placement was legalized. The tracker's tie cells of its macro inputs found
-# no legal site in those gaps once the erase walk was added.
-ifeq ($(filter $(KS_UNIT),profile tracker),$(KS_UNIT))
+# no legal site in those gaps once the erase walk was added. The health
+# table's 32 macros with 4 um gaps left about 11,000 routing violations after
+# the first detailed route, and the router ran out of memory.
+ifeq ($(filter $(KS_UNIT),profile tracker health),$(KS_UNIT))
 export MACRO_PLACE_HALO  = 6 2
 else
 export MACRO_PLACE_HALO  = 2 2
