@@ -1098,7 +1098,7 @@ otherwise.
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
-   * - ``ks_regs.sv`` line 447
+   * - ``ks_regs.sv`` line 523
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
