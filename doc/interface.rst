@@ -1267,15 +1267,15 @@ Three kinds of event reach the table.
      - Every flash read request at its handshake on the flash request port: host, recovery and stripe-member reads alike
      - die, row, page type, strobe count (1, 3 or 7)
    * - Decode
-     - Every completion with status OK, UNCORRECTABLE or WRITE_ERROR, at its handshake on the completion port, whatever its step. Every stripe member that finishes OK or UNCORRECTABLE after decode results of its own and was not told to stop
+     - Every completion with status OK, UNCORRECTABLE or WRITE_ERROR, at its handshake on the completion port, whatever its step. Every stripe member that finishes OK or UNCORRECTABLE after decode results of its own and had not been told to stop when its finish was formed
      - die, row, page type, and the status, step, iterations, corrected bits and offsets of the completion or member finish
    * - Erase
      - Every accepted write of ``HEALTH_ERASE``
      - die, block
 
 A completion with status ERASED, FLASH_ERROR or DESC_ERROR makes no event. A
-member that ends FLASH_ERROR, and a member that stripe rebuild told to stop,
-make none either, whatever they decoded before.
+member that ends FLASH_ERROR, and a member that stripe rebuild told to stop
+before its finish was formed, make none either, whatever they decoded before.
 
 Each kind of source has a small FIFO in the monitor. A sense event enters its
 FIFO in the cycle of its flash request handshake, a completion's decode event
@@ -1775,14 +1775,16 @@ For each decode result processed, the sequencer reports on ``stat_o`` whether
 it came from a hard or the soft decoder, with its iterations and corrected
 bits, and it reports each read timeout that fired.
 
-The sequencer hands the health monitor two kinds of event. Its read issuer
-pushes a ``health_sense_t`` on ``sense_valid_o`` in the cycle of every flash
-request handshake, and it offers a request on ``freq_valid_o`` only while
-``sense_ready_i`` is high. Its finish stage pushes a ``health_decode_t`` on
-``mdec_valid_o`` in the cycle of every ``mfin`` handshake of a member that
-finishes OK or UNCORRECTABLE and was not told to stop, and it offers such a
-finish only while ``mdec_ready_i`` is high. Every ``finish_t`` carries the
-job's die, row and page type.
+The sequencer marks each member finish that makes a health decode event
+(``mfin_health_o``, beside ``mfin``): a member that finishes OK or
+UNCORRECTABLE from a decode result of its own and had not been told to stop
+when its finish was formed. A stop that arrives after that is ignored, as
+above, so the member still makes its event. The top pushes the event into the
+monitor in the cycle of the ``mfin`` handshake, and it offers a marked finish
+to stripe rebuild only while the monitor's member FIFO has room. In the same
+way the top pushes a sense event at every flash request handshake and offers
+a request on ``freq_valid_o`` only while the sense FIFO has room. Every
+``finish_t`` carries the job's die, row and page type.
 
 Hard decoder (``ks_hard_dec``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1860,10 +1862,11 @@ payloads alternate when both wait. Every other payload, the rebuilt one from
 stripe rebuild included, is written and checked as above.
 
 The completion queue keeps the die, row and page type of each ``finish_t``
-with its completion. In the cycle of every completion handshake whose status
-is OK, UNCORRECTABLE or WRITE_ERROR it pushes a ``health_decode_t`` on
-``hdec_valid_o``, and it offers a completion on ``cpl_valid_o`` only while
-``hdec_ready_i`` is high.
+with its completion and shows them beside ``cpl_o`` (``cpl_die_o``,
+``cpl_row_o``, ``cpl_page_type_o``). In the cycle of every completion handshake
+whose status is OK, UNCORRECTABLE or WRITE_ERROR the top pushes a
+``health_decode_t`` into the monitor, and it offers such a completion on the
+completion port only while the monitor's decode FIFO has room.
 
 Register file (``ks_regs``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1899,7 +1902,7 @@ leave on these ports, each driven from flops:
      - ``HEALTH_CTRL.ENABLE``, ``HEALTH_RD_THRESH``, ``HEALTH_RET_THRESH``, ``HEALTH_STEP_W0``, ``HEALTH_STEP_W1``, ``HEALTH_TERM_W``
    * - ``health_clear_o``
      - pulse
-     - As ``trk_clear_o``, for each ``HEALTH_CTRL`` write with ``CLEAR`` set
+     - As ``trk_clear_o``, for each ``HEALTH_CTRL`` write with ``CLEAR`` set, and low while ``HEALTH_STATUS.SWEEP`` is set in that cycle
    * - ``erase_valid_o``, ``erase_ready_i``, ``erase_o``
      - ``health_erase_t``
      - One transfer per accepted ``HEALTH_ERASE`` write, held until the tracker and the monitor both take it. ``pready_o`` is high in the cycle after the transfer
