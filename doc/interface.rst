@@ -1409,7 +1409,10 @@ erase queue holds eight notifications. A write while it is full waits with
 its 1,024 sets in cycles in which it takes no lookup or update, and
 invalidates every entry whose key has the erased die and block, whatever its
 wordline group and page type (see `Threshold tracker (ks_tracker)`_).
-``HEALTH_STATUS.WALK`` reads 1 while an erase is queued or a walk runs. A
+``HEALTH_STATUS.WALK`` reads 1 while an erase is queued or a walk runs. An
+erase written while the tracker's own sweep runs (after reset, or after a
+``TRACKER_CTRL`` write with ``CLEAR`` set) is discarded by the tracker, whose
+sweep leaves no entry of the block anyway, and ``WALK`` stays 0 for it. A
 lookup taken after it reads 0 finds no entry of an erased block that an
 update taken before then wrote, so you should wait for ``WALK`` to read 0
 before you read the block's new data, if you want its first read to use the
