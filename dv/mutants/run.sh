@@ -60,7 +60,7 @@ model_of() {
 
 # Print the fixed seed of a test, taken from the suite's own run script where it has one
 seed_of() {
-  local suite=$1 test=$2 tree=$3 seed script
+  local suite=$1 test=$2 tree=$3 seed script list
   case $suite in
     lib) seed=1 ;;
     hard_dec) seed=11 ;;
@@ -90,9 +90,12 @@ seed_of() {
       ;;
     health)
       # Count the enterprise seed from 3 in steps of 10 in the order of the
-      # suite's test list, as its script does. The client seed is two above it.
-      seed=$(sed -n '/^tests=(/,/)/p' "$tree/dv/health/run.sh" | sed -e 's/tests=//' |
-        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 3 + 10 * NR }')
+      # suite's full test list, as its script does. The client seed is two above it.
+      script=$tree/dv/health/run.sh
+      list=tests
+      grep -q '^all_tests=(' "$script" && list=all_tests
+      seed=$(sed -n "/^$list=(/,/)/p" "$script" | sed -e "s/^$list=//" | tr -d '()' |
+        tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 3 + 10 * NR }')
       ;;
   esac
   echo "${seed:-}"
