@@ -1441,6 +1441,15 @@ requests that the reference model expects still missing, and m42 fails the
 table's check that no event enters the pipeline before the sweep after reset
 ends. Each row's test is the one that the draw picked.
 
+A full ``MUTANT_CORES=1 make mutants`` on the health integration (this branch
+merged with the top-level integration and its tests, the table re-pointed to
+the moved register and post-decode lines) killed 37 of the 39 rows and
+reported m24 and m38 as waived in 2,570 s on one core, of which 523 s were the
+unmutated builds and tests. Its ccache had been filled by an earlier run that
+was stopped, so the unmutated builds were faster than from an empty build
+folder, where they took 771 s on two cores. A run on two or more cores from an
+empty build folder was not made.
+
 m24 and m38 are the two waivers. m24 resets the read data register to all ones
 instead of zero, so PRDATA differs only while PREADY is low, in reset and in
 the first cycle after it. APB4 leaves PRDATA undefined there and the specification gives
