@@ -10,10 +10,14 @@ block through a history read, a retry table, a valley search, a soft read with
 a layered min-sum soft decoder and, for a codeword in an XOR stripe, a rebuild
 from the other members. For the program path, you give it a program
 descriptor, and it reads the data part from buffer memory, encodes the
-codeword and hands it to the channel sequencers.
+codeword and hands it to the channel sequencers. Beside the read path, a
+media health monitor counts the senses of every block and scores every
+decode outcome, and it asks you for a background refresh of a block that is
+losing margin.
 
-This is version 1.1 of both builds, and its `VERSION` register reads 1.1
-(0x00010001). It adds the LDPC encoder of the program path to release 1.0.
+This is version 1.2 of both builds, and its `VERSION` register reads 1.2
+(0x00010002). It adds the media health monitor to version 1.1, which added
+the LDPC encoder of the program path to release 1.0.
 Every feature below is built and runs at the top level of both builds. What
 was not run or not met is in the known-issues list at the end.
 
@@ -34,6 +38,10 @@ was not run or not met is in the known-issues list at the end.
  program descriptors --> encoder: AXI4 reads, CRC, column gearbox, --> program requests
                          accumulator, parity solver, two-codeword     and planes
                          buffer (profiles and column maps shared)  --> program completions
+
+ flash requests, completions,  --> media health monitor: event FIFOs, --> refresh requests
+ member finishes                   score, health table, request queue
+ HEALTH_ERASE writes ------------> monitor and threshold tracker (erase walk)
 ```
 
 | Interface | Direction | Carries |
@@ -45,6 +53,7 @@ was not run or not met is in the known-issues list at the end.
 | Program descriptors, program completions | in, out, valid-ready | `prog_desc_t`, `prog_cpl_t` |
 | AXI4 master, read channels | out | data parts of program jobs, 256-bit data |
 | Program requests, program data | out valid-ready, out AXI4-Stream | `prog_req_t`, codeword planes |
+| Refresh requests | out, valid-ready | `refresh_req_t` |
 | Interrupt | out | level |
 
 ## Features
@@ -77,7 +86,8 @@ was not run or not met is in the known-issues list at the end.
   valley search scored by syndrome weight or ones balance, soft read and soft
   decode, under a read budget of at most 12 reads, with per-die round-robin
   issue and a per-die limit on contexts in recovery.
-- A threshold tracker of 4,096 entries in four ways with LRU replacement.
+- A threshold tracker of 4,096 entries in four ways with LRU replacement,
+  and an erase walk that removes every entry of an erased block.
 - XOR stripe rebuild of stripes of up to 32 codewords through member contexts
   that run the full escalation.
 - Erased-page detection on the first read (at most `ERASED_THRESH` zeros),
@@ -94,6 +104,17 @@ was not run or not met is in the known-issues list at the end.
   returns an error is dropped whole and completes READ_ERROR. It encodes a
   Z = 256, 140-column codeword in 168.0 cycles (target 211, 9 GB/s),
   measured by `make test` (top-level `program_throughput`).
+- A media health monitor (`ks_health`). It adds each flash read's strobe
+  count to its block's sense count in a table of 4,096 entries in four ways
+  (1,024 in the client build), where a new entry starts from its set's floor,
+  so a stored count is never below the block's true count. It scores each
+  decode outcome from its step, corrected bits, iterations, negative offsets
+  and status. A count or score that reaches its threshold sends a
+  READ_DISTURB or RETENTION request on the refresh port through a queue of
+  16, and a request that finds the queue full waits in its entry until a
+  walk of the table sends it. A `HEALTH_ERASE` write removes the block's
+  entry and makes the tracker drop the block's stale offsets. The read path
+  never waits on the refresh port.
 
 The specification is `doc/interface.rst`. The design review and the tests that
 cover its findings are in `doc/design_review.rst`, the tests in
@@ -115,9 +136,9 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard and the encoder's codeword buffer and output order at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, and the health table with its refresh queue at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
 | `make soft-speed` | The soft decoder's cycles per iteration alone |
 | `make accuracy` | Soft decoder frame errors against a NumPy float model, every frame decoded by the RTL (about an hour on 8 cores, outside CI) |
@@ -141,7 +162,10 @@ wrappers (49b42f0), a fix of the soft decoder's circulant list copy
 profile unit's encodable check and second client, the register file's
 program counters and the top's program ports, and 58e5cf4 makes the
 encoder's intake count each program job until its completion leaves the
-port. A figure taken on an earlier commit names that commit. The wrapper
+port. Version 1.2 adds the media health monitor (`rtl/health`), the
+tracker's erase queue and walk, the health registers, the taps in recovery
+and post-decode, and the refresh port of the top. A figure taken on an
+earlier commit names that commit. The wrapper
 checks add no logic. The soft decoder, the tracker, the encoder and the
 enterprise build were synthesized again after their changes, and the
 tracker and the encoder's intake stage laid out again. Targets are the
@@ -184,19 +208,19 @@ parasitics:
 | Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 |
 | Soft decoder | 316,249 | 215 | +816.2 ps | `make syn-ent` (its `soft_dec` row, as in `make syn-soft-dec`) | e0413a1 |
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
-| Recovery | 105,739 | 65 | +407.2 ps | `make syn-recovery`, `make syn-ent` | 63e2a54, e0413a1 |
+| Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
-| Tracker with the erase queue and walk | 15,406 | 32 | +843.9 ps | `make syn-tracker` | 004709f (tracker RTL of 45669e7) |
-| Media health monitor (`ks_health`, 1,024 sets), not yet in either build | 28,658 | 32 | +1,195.7 ps | `make syn-health` | 004709f (health RTL of 45669e7) |
+| Tracker with the erase queue and walk | 15,406 | 32 | +843.9 ps | `make syn-tracker` | 0edb200 |
+| Media health monitor (`ks_health`, 1,024 sets) | 29,039 | 32 | +1,192.5 ps | `make syn-health` | 1b991bc |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
-| Post-decode | 23,152 | 0 | +748.9 ps | `make syn-postdec` | 8a1eb0a |
+| Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
-| Registers, with the program counters | 31,846 | 0 | +1,077.2 ps | `make syn-regs` | 557df57 |
+| Registers, with the health registers | 34,430 | 0 | +933.5 ps | `make syn-regs` | 0edb200 |
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
-| Enterprise top with the encoder, decoders, staging and recovery as black boxes | 285,248 | 104 | +425.2 ps | `make syn-enterprise-bb` | 58e5cf4 |
-| Enterprise build whole, with the encoder, unit netlists linked into the top | 1,942,442 | 699 | +424.8 ps | `make syn-ent-link`, top of 58e5cf4, units of `make syn-ent` on e0413a1 | 58e5cf4 |
-| Client build whole, with the encoder | 816,215 | 306 | +402.7 ps | `make syn-client` | 58e5cf4 |
+| Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,589 | 136 | +511.9 ps | `make syn-enterprise-bb` | 0edb200 |
+| Enterprise build whole, version 1.1 (without the monitor), unit netlists linked into the top | 1,942,442 | 699 | +424.8 ps | `make syn-ent-link`, top of 58e5cf4, units of `make syn-ent` on e0413a1 | 58e5cf4 |
+| Client build whole, version 1.1 (without the monitor) | 816,215 | 306 | +402.7 ps | `make syn-client` | 58e5cf4 |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
@@ -213,6 +237,12 @@ with the encoder, the three hard decoders, the soft decoder, staging and
 recovery in one OpenSTA run. Its worst path is the profile list address in
 the top (+424.8 ps), and none of its ten worst start and end pairs crosses a
 unit boundary. Details are in `syn/README.md`.
+
+For version 1.2 the monitor, the tracker, recovery, post-decode, the
+registers and the enterprise top with black boxes were synthesized again on
+the commits named, whose RTL of those units is this release's. The client
+build and the linked enterprise build were not, because their runs did not
+fit in memory beside the monitor's layout, so their rows hold version 1.1.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of
@@ -273,15 +303,35 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The media health monitor (`rtl/health`) and the tracker's erase queue and
-  walk are in the repository with their unit testbenches (`dv/health`,
-  `dv/tracker`), but the monitor is not yet instantiated in either build, so
-  the refresh request port, the health registers and `VERSION` 1.2 are not
-  part of this release.
-  The monitor's formal proof (`dv/formal/health_table.sby`), its mutant rows
-  and its top-level tests are not finished. The tracker with its erase walk
-  was laid out on 45669e7 and passes with +15.0 ps of hold at BC, where the
-  tracker of 217a5de had +1.0 ps.
+- The top-level `throughput_health` test fails and is listed in
+  `dv/top/known_failing.txt`. On its seed 132 it measures 8.596 GB/s with
+  the monitor enabled and the refresh port held low, below the 9 GB/s target.
+  The plain `throughput` test measures 8.676 GB/s on seed 132 with the
+  monitor disabled and 9.147 GB/s on its own seed 131, where
+  `throughput_health` measures 9.162 GB/s, so the monitor costs the read path
+  nothing measurable, but the read path meets the target on one seed and
+  misses it on the other. On seed 131 main measured 9.117 GB/s before the
+  monitor was added (d378a2a) and 9.36 GB/s on 0c73486.
+- A stripe member's decode event is not seen at the ports, so the top-level
+  model takes it from the wires between recovery and the monitor
+  (`health_mdec_*`) in RTL runs. A gate-level build has no such wires, so
+  `health_stripe` fails there at once and no health test runs on a netlist.
+  The gate-level wrapper and its reset check carry the refresh port, but
+  `make gate` was not run again with the monitor.
+- @@HEALTHLAYOUT@@
+- The health table's proof (`health_table`, two sets, k-induction of depth
+  4) takes the set memory's read-after-write (`ram_read_a`) as given, because
+  the proof cannot name the memory's words, and every health unit run checks
+  it in simulation. Its helper invariants are checked by the proof only.
+- The top-level health tests do not cover a tracker update of an erased
+  block during the walk, a score saturated at 0xFFFF, thresholds written
+  under traffic, a WRITE_ERROR decode event or the erase of a block whose
+  request is pending. The health unit testbench covers the last four.
+- A refresh request kept pending and sent later by the walk carries a score
+  of 0, because the table keeps no scores.
+- The monitor alone does not pass Verilator `-Wall` lint, because the package
+  parameters that it does not use warn (`UNUSEDPARAM`). `make lint` checks
+  both builds, where every parameter is used.
 - The soft decoder's idle-zero assertions (`load_idle_zero_a`,
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a

@@ -106,17 +106,18 @@ target, and `make synth` has not been run end to end.
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
 | `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-ent` (its `soft_dec` row) | e0413a1 | 316,249 | 215 | +816.2 | 55,790 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
-| `ks_recovery` | `make syn-recovery`, `make syn-ent` | 63e2a54, e0413a1 | 105,739 | 65 `fakeregfile_128x64` | +407.2 | 22,515 |
-| `ks_regs` | `make syn-regs` | 557df57 | 31,846 | 0 | +1,077.2 | 4,816 |
+| `ks_recovery` | `make syn-recovery` | e057b83 | 106,777 | 65 `fakeregfile_128x64` | +327.8 | 22,820 |
+| `ks_regs` | `make syn-regs` | 0edb200 | 34,430 | 0 | +933.5 | 5,261 |
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
-| `ks_postdec` | `make syn-postdec` | 8a1eb0a | 23,152 | 0 | +748.9 | 4,014 |
+| `ks_postdec` | `make syn-postdec` | e057b83 | 24,438 | 0 | +699.1 | 4,311 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
 | `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
-| `ks_tracker` | `make syn-tracker` | 217a5de | 8,878 | 32 `fakeregfile_128x64` | +1,038.4 | 3,258 |
-| `ks_ldpc_cli` (client build whole) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
-| `ks_ldpc_ent` top, four units as black boxes | `make syn-enterprise-bb` | 58e5cf4 | 285,248 | 104 | +425.2 | 46,201 |
-| `ks_ldpc_ent` linked whole | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
+| `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 0edb200 | 15,406 | 32 `fakeregfile_128x64` | +843.9 | 3,985 |
+| `ks_health` (1,024 sets) | `make syn-health` | 1b991bc | 29,039 | 32 | +1,192.5 | 6,982 |
+| `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
+| `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
+| `ks_ldpc_ent` linked whole (version 1.1, without the monitor) | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
 The rows taken on 58e5cf4, e0413a1 and 63e2a54 hold the RTL of their
@@ -190,6 +191,7 @@ straight from registers.
 | `ks_tracker` | `make syn-tracker` | d137a4c | Key picked through the port select of the set index | -105.5 | 1 |
 | `ks_tracker` | `make syn-tracker` | 8a1eb0a | Key picked by the registered port grant (67d0caa) | +416.3 | 0 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | Every line macro input from a flop (19cbc71, 217a5de) | +1,038.4 | 0 |
+| `ks_tracker` | `make syn-tracker` | 0edb200 | With the erase queue and walk | +843.9 | 0 |
 
 The 462 failing endpoints of the soft decoder on d137a4c are the seven low
 write-address pins of the 66 `fakeregfile_128x64` macros of the APP (60) and
