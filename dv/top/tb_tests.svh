@@ -1767,14 +1767,18 @@ class top_tests extends top_env;
     if (addr >= AddrStatStepBase && addr < AddrStatStepBase + 12'h01C) return MapReadOnly;
     if (addr >= AddrStatReads && addr <= AddrStatTimeouts) return MapReadOnly;
     if (addr >= AddrStatProgCplBase && addr < AddrStatProgCplBase + 12'h00C) return MapReadOnly;
+    if (addr >= AddrStatRefreshRd && addr <= AddrStatErases) return MapReadOnly;
     case (addr)
       AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus, AddrProfStatus,
-          AddrProfValid, AddrProfEncodable, AddrTrackerStatus, AddrErrlogData, AddrErrlogStatus:
+          AddrProfValid, AddrProfEncodable, AddrTrackerStatus, AddrHealthStatus, AddrErrlogData,
+          AddrErrlogStatus:
       return MapReadOnly;
       AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0, AddrHardThresh1,
           AddrSoftCtrl, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrReadBudget,
           AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie, AddrSoftRead,
-          AddrTrackerCtrl, AddrTrackerSplit, AddrStatClear:
+          AddrTrackerCtrl, AddrTrackerSplit, AddrHealthCtrl, AddrHealthRdThresh,
+          AddrHealthRetThresh, AddrHealthStepW0, AddrHealthStepW1, AddrHealthTermW,
+          AddrHealthErase, AddrStatClear:
       return MapWritable;
       AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: return MapProfile;
       default: return MapUnmapped;
@@ -1806,6 +1810,49 @@ class top_tests extends top_env;
     end
   endtask
 
+  // Wait for HEALTH_STATUS to drop the given bits, failing after a limit
+  static task map_health_wait(input logic [31:0] bits, input string what);
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      reg_read(AddrHealthStatus, status);
+      if (cycle - start > 20000) begin
+        fail($sformatf("write_map: HEALTH_STATUS reads 0x%08x 20000 cycles %s", status, what));
+        return;
+      end
+    end while ((status & bits) != 0);
+  endtask
+
+  // Write HEALTH_CTRL with CLEAR set, which reads back without it and runs a sweep
+  static task map_health_clear(input logic [31:0] saved[logic [ApbAddrW-1:0]]);
+    reg_write(AddrHealthCtrl, saved[AddrHealthCtrl] | 32'h2);
+    reg_expect(AddrHealthCtrl, saved[AddrHealthCtrl], '1, "HEALTH_CTRL after a clear");
+    map_health_wait(32'h1, "after a clear");
+    reg_expect(AddrHealthStatus, saved[AddrHealthStatus], '1, "HEALTH_STATUS after a clear");
+  endtask
+
+  // Write HEALTH_ERASE, which reads 0, counts in STAT_ERASES and refuses a die out of range
+  static task map_health_erase(ref logic [31:0] saved[logic [ApbAddrW-1:0]]);
+    logic [31:0] data;
+    data = (stim_word() & 32'hFFFF_FF00) | 32'(stim_range(NumDies - 1));
+    reg_write(AddrHealthErase, data);
+    reg_expect(AddrHealthErase, 32'h0, '1, "HEALTH_ERASE after a write");
+    map_health_wait(32'h2, "after an erase");
+    saved[AddrStatErases] = saved[AddrStatErases] + 1;
+    reg_expect(AddrStatErases, saved[AddrStatErases], '1, "STAT_ERASES after an erase");
+
+    // Refuse a die beyond the build's last, which the enterprise build cannot name
+    if (NumDies < 128) begin
+      data = (data & 32'hFFFF_FF00) | 32'(NumDies);
+      reg_write_refused(AddrHealthErase, data, ErrApbValue, {12'b0, AddrHealthErase},
+                        "erase of a die out of range");
+      reg_expect(AddrStatErases, saved[AddrStatErases], '1, "STAT_ERASES after a refused erase");
+      reg_expect(AddrHealthStatus, saved[AddrHealthStatus], '1,
+                 "HEALTH_STATUS after a refused erase");
+    end
+  endtask
+
   // A write to every APB address, with the answer the register map gives it
   static task test_write_map();
     logic [31:0] saved[logic [ApbAddrW-1:0]];
@@ -1820,6 +1867,8 @@ class top_tests extends top_env;
     start = cycle;
     do reg_read(AddrTrackerStatus, data); while (data[0] && cycle - start < 5000);
     require(data == 32'h0, "TRACKER_STATUS clear before the sweep");
+    map_health_wait(32'h3, "after reset");
+    reg_expect(AddrHealthStatus, 32'h0, '1, "HEALTH_STATUS before the sweep");
     map_snapshot(saved);
     note($sformatf("write_map: %0d registers in the snapshot", saved.size()));
 
@@ -1844,10 +1893,17 @@ class top_tests extends top_env;
           refused++;
         end
         MapWritable: begin
-          if (addr == AddrIrqStatus || addr == AddrStatClear) data = 32'h0;
-          else reg_read(addr, data);
-          reg_write(addr, data);
-          if (addr != AddrIrqStatus) reg_expect(addr, data, '1, "register written with its value");
+          if (addr == AddrHealthErase) begin
+            map_health_erase(saved);
+          end else begin
+            if (addr == AddrIrqStatus || addr == AddrStatClear) data = 32'h0;
+            else reg_read(addr, data);
+            reg_write(addr, data);
+            if (addr != AddrIrqStatus) begin
+              reg_expect(addr, data, '1, "register written with its value");
+            end
+            if (addr == AddrHealthCtrl) map_health_clear(saved);
+          end
           accepted++;
         end
         default: begin
