@@ -1226,6 +1226,7 @@ class top_tests extends top_env;
     set_noise();
     for (int round = 0; round < 2; round++) begin
       longint unsigned done_before;
+      int extra;
       start_block();
       done_before = completions;
       u_mem.w_ready_percent = 15;
@@ -1244,18 +1245,26 @@ class top_tests extends top_env;
         u_desc.push(d);
       end
 
-      // Wait for completions, bursts and reads all in flight
+      // Wait for completions, bursts and reads all in flight. Top up the reads whenever the
+      // channel drains to two, because the slow write port lets every read return before the
+      // fifth completion.
       repeat ($urandom_range(200)) @(posedge clk);
+      extra = 0;
       while (!(completions > done_before + 4 && u_mem.outstanding() > 0 &&
                u_chan.in_flight() > 2) && cycle < watchdog_limit) begin
+        if (u_chan.in_flight() <= 2 && u_desc.queued() == 0 && extra < 40) begin
+          void'(submit(extra % 2, extra % 2 ? "z32" : big_name, 60 + extra, group_die(DiesMild)));
+          extra++;
+        end
         @(posedge clk);
       end
 
       // Reset, then present an access and a descriptor in the first cycle after it
       note($sformatf(
-           "reset_mid: reset with %0d reads and %0d bursts in flight",
+           "reset_mid: reset with %0d reads and %0d bursts in flight, %0d jobs added",
            u_chan.in_flight(),
-           u_mem.outstanding()
+           u_mem.outstanding(),
+           extra
            ));
       @(negedge clk);
       rst_n = 0;
