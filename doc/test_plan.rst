@@ -1027,6 +1027,66 @@ last column names some of them.
      - Health monitor
      - A sense count saturates at 0xFFFFF
      - Health unit ``saturation``
+   * - ``ks_health.clear_in_sweep_c``
+     - Health monitor
+     - A clear pulse while a sweep runs, which is ignored
+     - Health unit ``clear``, ``reset``
+   * - ``ks_health_events.both_wait_c``
+     - Health monitor
+     - A sense and a decode event wait for the arbiter in one cycle
+     - Health unit ``arbiter``, ``random``; top-level ``health_hot_set``, ``health_clear``
+   * - ``ks_health_events.host_member_wait_c``
+     - Health monitor
+     - A completion's and a member's decode event wait in one cycle
+     - Health unit ``arbiter``, ``random``; top-level ``stripe_verdicts``
+   * - ``ks_health_events.erase_ahead_c``
+     - Health monitor
+     - An erase is taken while a sense or decode event waits
+     - Health unit ``arbiter``, ``erase``; top-level ``health_meet``
+   * - ``ks_health_events.drop_disabled_c``
+     - Health monitor
+     - A sense or decode event is dropped because the monitor is disabled
+     - Health unit ``settings``; top-level ``clean`` and every test that leaves the monitor disabled
+   * - ``ks_health_events.drop_sweeping_c``
+     - Health monitor
+     - An event is dropped because a sweep runs
+     - Health unit ``clear``, ``sweep_edges``; top-level ``health_clear``, ``health_meet``
+   * - ``ks_health_events.drop_clear_c``
+     - Health monitor
+     - An event is dropped in the cycle of a clear pulse
+     - Health unit ``clear``, ``sweep_edges``, ``reset``
+   * - ``ks_health_events.erase_disabled_c``
+     - Health monitor
+     - An erase is applied while the monitor is disabled
+     - Health unit ``erase``, ``settings``; top-level ``health_erase_disabled``, ``write_map``
+   * - ``ks_health_events.split_load_c``
+     - Health monitor
+     - A clear loads a new copy of W
+     - Health unit ``split``, ``sweep_edges``; top-level ``health_split``
+   * - ``ks_health_events.sense_full_c``
+     - Health monitor
+     - A sense event waits while the sense FIFO has no room
+     - Health unit ``arbiter``, ``back_to_back``, ``random``
+   * - ``ks_health_score.saturated_c``
+     - Health monitor
+     - A score above 0xFFFF saturates
+     - Health unit ``saturation``, ``settings``
+   * - ``ks_health_score.offset_floor_c``
+     - Health monitor
+     - The largest negative offset is -128
+     - Health unit ``saturation``, ``random`` and most others
+   * - ``ks_health_table.back_to_back_c``
+     - Health monitor
+     - A sense event takes the forwarded set of the sense event before it
+     - Health unit ``back_to_back``, ``hot_sets``; top-level ``health_hot_set``, ``health_meet``
+   * - ``ks_health_table.pending_raise_c``
+     - Health monitor
+     - A raised request finds the queue full and is kept pending
+     - Health unit ``held_port``, ``pending_window``; top-level ``health_held``, ``health_refresh_bp``
+   * - ``ks_health_table.track_out_c``
+     - Health monitor
+     - The block followed by the count bound check is outside the table with senses counted
+     - Health unit ``hot_sets``, ``pending_window``; top-level ``health_hot_set``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
