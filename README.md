@@ -256,6 +256,8 @@ insertion delay:
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Tracker, full size, with the erase queue and walk | 45669e7 | 19,367 | 21,301 of 21,301 | 0 | +489.6 / +1,130.2 ps | +67.2 / +15.0 ps | pass |
+| Media health monitor, 1,024 sets, first attempt (macros 4 um apart) | d378a2a | not reported | not routed | 10,974 after the first pass | not reached | not reached | stopped when the router ran out of memory |
+| Media health monitor, 1,024 sets, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 36,197 of 36,197 | 0 | +661.2 / +1,257.5 ps | +57.8 / +26.2 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
@@ -292,8 +294,8 @@ soft decoder has no sub-block that holds its worst paths under 40,000
 cells, and the hard decoder and staging, each with more than 900 ps to spare
 before placement, are not laid out.
 
-In short, post-decode, stripe, the tracker, intake, the registers and the
-profile are laid out whole. Recovery is laid out as its event pipeline at 20
+In short, post-decode, stripe, the tracker, the health monitor, intake, the
+registers and the profile are laid out whole. Recovery is laid out as its event pipeline at 20
 contexts, because the whole unit is 105,739 cells, and the encoder as its
 fetch and intake stages, because it is 165,737 cells. The soft decoder, the
 hard decoder and staging are not laid out, for the reasons above.
@@ -318,7 +320,14 @@ found by a probe or a review, with its reason.
   `health_stripe` fails there at once and no health test runs on a netlist.
   The gate-level wrapper and its reset check carry the refresh port, but
   `make gate` was not run again with the monitor.
-- @@HEALTHLAYOUT@@
+- The media health monitor passed layout on its second attempt (3d3888b,
+  the RTL of this release), with its 32 macros 12 um apart. The first
+  attempt, with the macros 4 um apart, left 10,974 routing violations after
+  the first pass of detailed routing, and its router was stopped by the
+  kernel at 18 GB. The second attempt's router held about 15 GB, so it
+  cannot run beside a build of the top-level testbench on this machine. The
+  register file, post-decode and recovery, which gained the health registers
+  and taps, were synthesized again but not laid out again.
 - The health table's proof (`health_table`, two sets, k-induction of depth
   4) takes the set memory's read-after-write (`ram_read_a`) as given, because
   the proof cannot name the memory's words, and every health unit run checks

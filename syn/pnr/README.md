@@ -168,6 +168,7 @@ and `enc_crc` rows are counted only and are not laid out.
 | Unit | Top | Parameters | Cells before layout | Counted on | Reason |
 |---|---|---|---|---|---|
 | `tracker` | `ks_tracker` | enterprise | 8,878 | 217a5de | |
+| `health` | `ks_health` | `SETS=1024` | 29,039 with 32 macros (`make syn-health`) | 1b991bc | |
 | `profile` | `ks_profile` | `NUM_MAP_PORTS=4` | 19,520 with 27 macros | 548bcf3 | |
 | `stripe` | `ks_stripe` | enterprise | 20,465 | 2afb9ed | |
 | `postdec` | `ks_postdec` | enterprise | 23,152 | d137a4c | |
@@ -303,6 +304,9 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, first attempt | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
 | `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
+| `tracker`, with the erase queue and walk | 45669e7 | 19,367 | 32 | not recorded | not recorded | 21,301 of 21,301 | 0 | +489.6 / 0.0 | +67.2 / 0.0 | +1,130.2 / 0.0 | +15.0 / 0.0 | pass |
+| `health`, first attempt (macros 4 um apart) | d378a2a | not reported | 32 | not reported | core 42,808 | not routed | 10,974 after the first pass | not reached | not reached | not reached | not reached | stopped |
+| `health`, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 32 | 13,346.8 | 44,526.1 | 36,197 of 36,197 | 0 | +661.2 / 0.0 | +57.8 / 0.0 | +1,257.5 / 0.0 | +26.2 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
 | `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
@@ -320,6 +324,14 @@ the CRC's beat term register, and its worst hold path lies between two
 completion flags. It took 103 minutes, 28 of them before detailed routing, and its
 router peaked at 8.2 GB after four iterations of detailed routing (5,939,
 764, 488 and 10 violations, then none).
+
+The health monitor's first attempt (d378a2a, its macros 4 um apart) left
+10,974 violations after the first pass of detailed routing, and the kernel
+stopped its router at 18 GB, 56 minutes into detailed routing. Its second
+attempt spaces the macros 12 um apart, as the tracker's and the profile's
+are, on the RTL of this release (3d3888b, whose health RTL is that of
+e67b6e7). It took 98 minutes in all on two threads, left no routing violation, and
+its router held about 15 GB.
 
 The worst setup path of `stripe` runs from the beat count register into the
 CRC's beat term register, and its worst hold path at BC from the write
