@@ -172,7 +172,7 @@ only.
      - Sixty-four jobs read one block back to back. If an event waited three cycles for an earlier write of the same set, the sense FIFO would fill and the read issuer would wait on the monitor.
      - medium
      - The table forwards the set of an event still in its pipeline, so it takes one event a cycle whatever the sets.
-     - ``health_same_block`` (flash request rate within 5 % of the rate with the monitor disabled) and ``throughput_health`` (9 GB/s with the monitor enabled and the refresh port held low)
+     - ``health_same_block`` (flash request rate within 5 % of the rate with the monitor disabled) and ``throughput_health`` (9 GB/s with the monitor enabled and the refresh port held low). ``throughput_health`` is a known failure: on its seed it measures 8.596 GB/s, and the plain throughput test misses 9 GB/s on that seed too with the monitor disabled (8.676 GB/s)
    * - H7
      - A stripe member stopped before a decode of its own ends UNCORRECTABLE, and a decode event for it adds the uncorrectable weight to a healthy block.
      - medium
