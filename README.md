@@ -174,16 +174,17 @@ targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.36 GB/s at 3.10 iterations, on 0c73486 | `make test` (top-level `throughput`, which fails below 9 GB/s or 3.0 iterations) |
+| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.147 GB/s at 3.10 iterations, on c0a853e (9.36 GB/s on 0c73486) | `make test` (top-level `throughput`, which fails below 9 GB/s or 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d and again on 3e1be89 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.91% of lines, 99.84% of branches; client 99.94%, 99.84%; 83 named cover points hit, on 3e1be89 | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 14 of 14 decided: 13 proved unbounded, `enc_order3` bounded at 14 cycles, on 3e1be89 | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 36 rows: 34 killed (three by the cycle watchdog), m24 and m38 waived, on 3e1be89 | `make mutants` |
+| Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | 8.596 GB/s on its seed 132, on c0a853e (see known issues for hand runs on other seeds) | `make test` (top-level `throughput_health`, known failing) |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.83% of lines, 99.86% of branches; client 99.87%, 99.86%; 108 named cover points hit, on c0a853e | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 17 of 17 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, and the health table's cover run reached its 13 covers, on c0a853e | `make formal` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 39 rows: 37 killed (four by the cycle watchdog), m24 and m38 waived, on c0a853e | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -308,12 +309,14 @@ found by a probe or a review, with its reason.
 - The top-level `throughput_health` test fails and is listed in
   `dv/top/known_failing.txt`. On its seed 132 it measures 8.596 GB/s with
   the monitor enabled and the refresh port held low, below the 9 GB/s target.
-  The plain `throughput` test measures 8.676 GB/s on seed 132 with the
-  monitor disabled and 9.147 GB/s on its own seed 131, where
-  `throughput_health` measures 9.162 GB/s, so the monitor costs the read path
-  nothing measurable, but the read path meets the target on one seed and
-  misses it on the other. On seed 131 main measured 9.117 GB/s before the
-  monitor was added (d378a2a) and 9.36 GB/s on 0c73486.
+  The plain `throughput` test measures 9.147 GB/s on its own seed 131 in
+  `make test`. Hand runs of the top-level testbench with another `+seed`
+  gave 8.676 GB/s for `throughput` on seed 132 with the monitor disabled,
+  9.162 GB/s for `throughput_health` on seed 131, and 9.117 GB/s for
+  `throughput` on seed 131 before the monitor was added (d378a2a). So the
+  monitor costs the read path nothing measurable, but the read path meets
+  the target on one seed and misses it on the other, and its margin on seed
+  131 is smaller than the 9.36 GB/s measured on 0c73486.
 - A stripe member's decode event is not seen at the ports, so the top-level
   model takes it from the wires between recovery and the monitor
   (`health_mdec_*`) in RTL runs. A gate-level build has no such wires, so
@@ -524,7 +527,8 @@ found by a probe or a review, with its reason.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
 - A clean-clone run of `.ci/run` with an empty HOME passed every target on
-  3e1be89 (`make lint`, `make elab`, `make test` with 6,726 checks,
-  `make coverage`, `make formal` with 14 of 14 proofs and `make mutants` with
-  34 rows killed and m24 and m38 waived) in 1,092 s on 8 cores, beside a
-  synthesis run. Later commits change only documents.
+  c0a853e (`make lint`, `make elab`, `make test` with 11,878 checks and three
+  tests known failing, `make coverage`, `make formal` with 17 of 17 and
+  `make mutants` with 37 rows killed and m24 and m38 waived) in 1,527 s on 8
+  cores, beside the health monitor's layout as it finished. Later commits
+  change only documents.
