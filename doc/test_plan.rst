@@ -604,10 +604,10 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from the clean-clone run of ``.ci/run`` on 3e1be89,
-the run whose figures the README gives. Its ``make test`` counted 6,726 checks
-and passed, and its ``make coverage`` passed with all 83 cover points of
-`Cover points`_ hit.
+The figures below come from the clean-clone run of ``.ci/run`` on c0a853e,
+the run whose figures the README gives. Its ``make test`` counted 11,878
+checks and passed, and its ``make coverage`` passed with all 108 cover points
+of `Cover points`_ hit.
 
 .. list-table::
    :header-rows: 1
@@ -617,24 +617,16 @@ and passed, and its ``make coverage`` passed with all 83 cover points of
      - Branches
      - Cover points
    * - Enterprise
-     - 99.91 %
-     - 99.84 %
-     - 83 of 83
+     - 5,980 of 5,990 (99.83 %)
+     - 2,076 of 2,079 (99.86 %)
+     - 108 of 108
    * - Client
-     - 99.94 %
-     - 99.84 %
-     - 83 of 83
+     - 5,984 of 5,992 (99.87 %)
+     - 2,076 of 2,079 (99.86 %)
+     - 108 of 108
 
-No document holds the point counts of that run, and they were not taken
-again. The last counts on record come from ``CORES=4 make test`` and ``make
-coverage`` in a working copy of 3bab059, which ended with 6,714 passed and 0
-failed: 5,318 of 5,323 lines and 1,892 of 1,895 branches in the enterprise
-build, and 5,322 of 5,325 lines and 1,892 of 1,895 branches in the client
-build. That run excluded 75 lines and 13 branches in the enterprise build and
-73 lines and 13 branches in the client build. Between the two commits the
-encoder's intake and completion stage and the tracker changed, while the
-exclusions and the files that they name did not, so the totals of the
-3e1be89 run can differ from these. Each top-level test is limited to 900 s of
+That run excluded 74 lines and 13 branches in the enterprise build and 72
+lines and 13 branches in the client build. Each top-level test is limited to 900 s of
 CPU time, so a loaded machine does not cut a run short.
 
 Cover points
@@ -1139,9 +1131,9 @@ Every ``KS_COVER`` of the RTL is named in the table above, so no cover point
 is listed as a gap. A cover point listed in a table under this heading would be
 reported by ``make coverage`` without failing it.
 
-The lines and branches below stayed uncovered in the run on 3bab059 named
-under `Coverage results`_, in both builds unless noted. No document holds the
-gap lists of the 3e1be89 run. Line numbers are those of the current files.
+The lines and branches below stayed uncovered in the run on c0a853e named
+under `Coverage results`_, in both builds unless noted. Line numbers are those
+of the current files.
 The places are real behaviours without a test unless the reason says
 otherwise.
 
@@ -1158,6 +1150,10 @@ otherwise.
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
+   * - ``ks_regs_stat.sv`` lines 48 and 49
+     - The health counter address function, a constant function that runs only at elaboration, like those excluded in ``dv/coverage/exclusions.txt``. It was added with the health counters and has no exclusion yet
+   * - ``ks_health_table.sv`` lines 73 to 75
+     - The case items of the slot function. Every decode and erase runs them, and the function's first line has about 275,000 hits, so their zero count is taken to be the way Verilator counts a case inside a function. That cause has not been confirmed
    * - ``ks_regs.sv`` line 523
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
