@@ -468,12 +468,15 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Eight uncovered places are
-  listed as gaps in the test plan, five of them (a default arm of the intake,
-  a staging request for no slots, the default arm of the register write
-  decode, the encoder solver's default arm and, in the enterprise build, the
-  encoder's die check) unreachable in the block and the others without a test
-  that reaches them. Four kinds of place are
+  stripe unit is always ready in the block. Ten uncovered places are
+  listed as gaps in the test plan. Two are new with the monitor: the health
+  counter address function of the statistics, which runs only at
+  elaboration, and three case items of the health table's slot function that
+  every decode runs but Verilator counts as never hit. Five of the others
+  (a default arm of the intake, a staging request for no slots, the default
+  arm of the register write decode, the encoder solver's default arm and, in
+  the enterprise build, the encoder's die check) are unreachable in the
+  block, and the last three have no test that reaches them. Four kinds of place are
   excluded in `dv/coverage/exclusions.txt`, each with its reason: constant
   functions that run only at elaboration, the hard decoder's arms that end in
   a return (Verilator never counts them), default arms of cases that name
