@@ -10,7 +10,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_health_pkg.sv ks_fifo.sv ks_ram_1r1w.sv ks_health_sets.sv ks_health_way_select.sv ks_health_table.sv ks_health_table_formal.sv --top ks_health_table_formal
+read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_health_pkg.sv ks_fifo.sv ks_ram_1r1w.sv ks_ram_banked.sv ks_health_sets.sv ks_health_way_select.sv ks_health_table.sv ks_health_table_formal.sv --top ks_health_table_formal
 # Delete the pick before prep. Prep gives both picks the one-bit port of the
 # queue's own pick and ties the other 30 bits of the followed key to zero.
 delete t:ks_formal_free*
@@ -35,6 +35,7 @@ ks_formal_free.sv
 ../../rtl/lib/ks_assert.svh
 ../../rtl/lib/ks_fifo.sv
 ../../rtl/lib/ks_ram_1r1w.sv
+../../rtl/lib/ks_ram_banked.sv
 ../../rtl/health/ks_health_sets.sv
 ../../rtl/health/ks_health_way_select.sv
 ../../rtl/health/ks_health_table.sv

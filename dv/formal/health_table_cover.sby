@@ -13,7 +13,7 @@ vcd_sim on
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_health_pkg.sv ks_fifo.sv ks_ram_1r1w.sv ks_health_sets.sv ks_health_way_select.sv ks_health_table.sv ks_health_table_formal.sv --top ks_health_table_formal
+read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_health_pkg.sv ks_fifo.sv ks_ram_1r1w.sv ks_ram_banked.sv ks_health_sets.sv ks_health_way_select.sv ks_health_table.sv ks_health_table_formal.sv --top ks_health_table_formal
 # Delete the pick before prep, which would cut the 31-bit followed key down to
 # the one-bit port of the queue's own pick and tie the other bits to zero
 delete t:ks_formal_free*
@@ -36,6 +36,7 @@ ks_formal_free.sv
 ../../rtl/lib/ks_assert.svh
 ../../rtl/lib/ks_fifo.sv
 ../../rtl/lib/ks_ram_1r1w.sv
+../../rtl/lib/ks_ram_banked.sv
 ../../rtl/health/ks_health_sets.sv
 ../../rtl/health/ks_health_way_select.sv
 ../../rtl/health/ks_health_table.sv

@@ -143,8 +143,8 @@ build_model() {
       ;;
     tracker)
       verilator "${vflags[@]}" -Irtl/lib rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_fifo.sv \
-        rtl/tracker/*.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/tracker/tb_tracker.sv \
-        --top-module tb_tracker
+        rtl/lib/ks_ram_banked.sv rtl/tracker/*.sv dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv \
+        dv/tracker/tb_tracker.sv --top-module tb_tracker
       ;;
     stripe)
       verilator "${vflags[@]}" -Irtl/lib -GHOST_CTX=64 -GMEMBER_CTX=4 -GNUM_DIES=32 -GMAX_Z=128 \

@@ -19,7 +19,8 @@ fi
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Irtl/lib
   --coverage-line --coverage-user dv/coverage/rtl_only.vlt
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
-rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_fifo.sv rtl/tracker/ks_tracker.sv)
+rtl=(rtl/ks_pkg.sv rtl/lib/ks_ram_1r1w.sv rtl/lib/ks_ram_banked.sv rtl/lib/ks_fifo.sv
+  rtl/tracker/ks_tracker.sv)
 passed=0
 failed=0
 known=0

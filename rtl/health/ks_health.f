@@ -1,6 +1,7 @@
 +incdir+rtl/lib
 rtl/ks_pkg.sv
 rtl/lib/ks_ram_1r1w.sv
+rtl/lib/ks_ram_banked.sv
 rtl/lib/ks_fifo.sv
 rtl/health/ks_health_pkg.sv
 rtl/health/ks_health_sets.sv

@@ -44,16 +44,11 @@ module ks_tracker
   localparam int unsigned FoldParts = (KeyW + SetW - 1) / SetW;
   localparam int unsigned AnswerDepth = 4;
   localparam int unsigned AnswerCountW = $clog2(AnswerDepth + 1);
-  localparam int unsigned BankDepth = 128;
-  localparam int unsigned Banks = Sets / BankDepth;
-  localparam int unsigned WordW = $clog2(BankDepth);
 
   typedef logic [SetW-1:0] set_t;
   typedef logic [KeyW-1:0] key_t;
   typedef logic [KeyTagW-1:0] key_tag_t;
   typedef logic [WayW-1:0] way_index_t;
-  typedef logic [WordW-1:0] word_t;
-  typedef logic [Banks-1:0] bank_mask_t;
   typedef logic [RowAddrW-1:0] row_t;
   typedef logic [EraseQueueDepth-1:0] slot_mask_t;
 
@@ -128,10 +123,6 @@ module ks_tracker
     return found;
   endfunction
 
-  function automatic bank_mask_t bank_of(set_t set);
-    return bank_mask_t'(1) << (set >> WordW);
-  endfunction
-
   // A cleared line: every way invalid, ages in way order
   function automatic line_t cleared_line();
     line_t line;
@@ -168,14 +159,7 @@ module ks_tracker
   ctx_t b_ctx_q;
   offsets_t b_offsets_q;
 
-  bank_mask_t read_idle_q;
-  word_t read_word_q;
-  bank_mask_t write_idle_q;
-  word_t write_word_q;
-  set_t write_set_q;
-  line_t write_line_q;
   logic write_op_q;
-  line_t held_line_q;
   logic forward_q;
   logic forward_pending_q;
   logic forward_near_q;
@@ -382,17 +366,9 @@ module ks_tracker
       r_op_q <= OpLookup;
       r_drop_q <= 1'b0;
       r_walk_q <= 1'b0;
-      read_idle_q <= '1;
     end else begin
       r_valid_q <= take;
       r_walk_q  <= walk_visit;
-      if (take) begin
-        read_idle_q <= ~bank_of(a_set);
-      end else if (walk_open) begin
-        read_idle_q <= ~bank_of(walk_set_q);
-      end else begin
-        read_idle_q <= '1;
-      end
       if (take) begin
         r_op_q   <= up_ready_q ? OpUpdate : OpLookup;
         r_drop_q <= drop;
@@ -407,12 +383,17 @@ module ks_tracker
       r_ctx_q <= lk_i.ctx;
       r_offsets_q <= up_i.offsets;
       r_walking_q <= walk_run;
-      read_word_q <= a_set[WordW-1:0];
     end else if (walk_open) begin
       r_set_q <= walk_set_q;
-      read_word_q <= walk_set_q[WordW-1:0];
     end
   end
+
+  // Read the set of the transfer or the walk visit
+  logic bank_read;
+  set_t bank_read_set;
+
+  assign bank_read = take || walk_open;
+  assign bank_read_set = take ? a_set : walk_set_q;
 
   // Drop an update taken during a walk whose key has a served block. Its key
   // is rebuilt from the registered tag and set, off the input paths.
@@ -424,17 +405,20 @@ module ks_tracker
   // this cycle, the write decided in this cycle, and the walk line still
   // waiting for the write port. Register the result, so the compare stays off
   // the write path.
-  logic op_write;
-  logic line_write;
-  logic walk_write;
-  logic pending_keep;
-  logic near_match;
-  logic far_match;
-  logic pending_match;
+  logic  op_write;
+  logic  line_write;
+  logic  walk_write;
+  logic  pending_keep;
+  logic  near_match;
+  logic  far_match;
+  logic  pending_match;
+  set_t  write_set;
+  line_t write_line;
+  line_t held_line;
 
   assign near_match = (line_write && b_set_q == r_set_q) ||
       (walk_write && pending_set_q == r_set_q);
-  assign far_match = write_op_q && write_set_q == r_set_q;
+  assign far_match = write_op_q && write_set == r_set_q;
   assign pending_match = (b_walk_q && b_set_q == r_set_q) ||
       (pending_keep && pending_set_q == r_set_q);
 
@@ -476,20 +460,17 @@ module ks_tracker
   // Take the line from its bank, or from the newest write ahead. The
   // forwarded line is picked from flops first, so the late bank data passes
   // one mux.
-  logic [$bits(line_t)-1:0] bank_rdata[Banks];
   line_t ram_line;
   line_t forward_line;
   line_t b_line;
-
-  assign ram_line = line_t'(bank_rdata[b_set_q[SetW-1:WordW]]);
 
   always_comb begin
     if (forward_pending_q) begin
       forward_line = pending_line_q;
     end else if (forward_near_q) begin
-      forward_line = write_line_q;
+      forward_line = write_line;
     end else begin
-      forward_line = held_line_q;
+      forward_line = held_line;
     end
   end
 
@@ -612,73 +593,60 @@ module ks_tracker
   assign busy_o = sweep_q;
   assign sweep_write = sweep_q && active_q;
 
-  // Register the line write, from the sweep, a transfer or the walk
+  // Write the line of the sweep, a transfer or the walk
+  logic  bank_write;
+  set_t  bank_write_set;
+  line_t bank_write_line;
+
+  assign bank_write = sweep_write || line_write || walk_write;
+
+  always_comb begin
+    if (sweep_write) begin
+      bank_write_set  = sweep_set_q;
+      bank_write_line = cleared_line();
+    end else if (line_write) begin
+      bank_write_set  = b_set_q;
+      bank_write_line = new_line;
+    end else begin
+      bank_write_set  = pending_set_q;
+      bank_write_line = pending_line_q;
+    end
+  end
+
+  // Mark the writes that the forwarding compare sees. A sweep write is left
+  // out, because only dropped transfers run behind it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_idle_q <= '1;
-      write_op_q   <= 1'b0;
+      write_op_q <= 1'b0;
     end else begin
       write_op_q <= line_write || walk_write;
-      if (sweep_write) begin
-        write_idle_q <= ~bank_of(sweep_set_q);
-      end else if (line_write) begin
-        write_idle_q <= ~bank_of(b_set_q);
-      end else if (walk_write) begin
-        write_idle_q <= ~bank_of(pending_set_q);
-      end else begin
-        write_idle_q <= '1;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (sweep_write) begin
-      write_set_q  <= sweep_set_q;
-      write_word_q <= sweep_set_q[WordW-1:0];
-      write_line_q <= cleared_line();
-    end else if (line_write) begin
-      write_set_q  <= b_set_q;
-      write_word_q <= b_set_q[WordW-1:0];
-      write_line_q <= new_line;
-    end else if (walk_write) begin
-      write_set_q  <= pending_set_q;
-      write_word_q <= pending_set_q[WordW-1:0];
-      write_line_q <= pending_line_q;
-    end
-    held_line_q <= write_line_q;
-  end
-
-  // Tag, offset and age memory, in banks of 128 sets. A bank is one row of
-  // fakeregfile_128x64 macros, so the RAM wrapper adds no row decode, and
-  // every macro address, data and enable pin is driven straight from a flop
-  // above. The macro clocks arrive late, and a gate on these paths would
-  // need hold buffers that eat its setup margin. An assertion cannot see
-  // whether a gate sits between a flop and a pin, so the checks at the end
-  // only show that each pin carries the value decided a cycle earlier.
-  bank_mask_t read_enable;
-  bank_mask_t write_enable;
-
-  // Keep the enables inverted in flops that reset to one. ASAP7 flops with a
-  // reset have only a QN output, so each enable pin then hangs on QN itself
-  // instead of on an inverter behind it.
-  assign read_enable  = ~read_idle_q;
-  assign write_enable = ~write_idle_q;
-
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    ks_ram_1r1w #(
-        .WIDTH($bits(line_t)),
-        .DEPTH(BankDepth)
-    ) u_lines (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (write_enable[bank]),
-        .waddr_i(write_word_q),
-        .wdata_i(write_line_q),
-        .re_i   (read_enable[bank]),
-        .raddr_i(read_word_q),
-        .rdata_o(bank_rdata[bank])
-    );
-  end
+  // Keep the tag, offset and age lines in banks of 128 sets, one row of
+  // fakeregfile_128x64 macros each
+  ks_ram_banked #(
+      .SETS     (Sets),
+      .WIDTH    ($bits(line_t)),
+      .BANK_SETS(128)
+  ) u_lines (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (bank_read),
+      .read_set_i   (bank_read_set),
+      .line_set_i   (b_set_q),
+      .line_o       (ram_line),
+      .write_i      (bank_write),
+      .write_set_i  (bank_write_set),
+      .write_line_i (bank_write_line),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Counts the sweep writes too, which the forwarding compare leaves out
+      .write_valid_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .write_set_o  (write_set),
+      .write_line_o (write_line),
+      .held_line_o  (held_line)
+  );
 
   // Answer every lookup; the credit check above keeps a place for it
   trk_answer_t b_answer;
@@ -752,30 +720,25 @@ module ks_tracker
       forward_pending_a,
       b_access && pending_q && pending_set_q == b_set_q |-> forward_pending_q && b_line == pending_line_q)
   `KS_ASSERT(forward_used_a, b_access && $past(near_match) && !$past(pending_match)
-                             |-> b_line == write_line_q)
+                             |-> b_line == write_line)
   `KS_ASSERT(forward_far_a, b_access && !$past(near_match) && !$past(pending_match) && $past
-                            (enter_behind, 2) |-> b_line == held_line_q)
+                            (enter_behind, 2) |-> b_line == held_line)
   `KS_ASSERT(sweep_alone_a, sweep_q && op_write |-> $past(clear_i) && !$past(sweep_q))
   `KS_ASSERT(write_one_a, $onehot0({sweep_write, line_write, walk_write}))
   `KS_ASSERT(hit_one_way_a, b_valid_q && !b_drop_q |-> $onehot0(hit_way))
 
-  // Macro inputs: every pin carries in this cycle what the pipeline decided
-  // in the last one, and nothing from the current cycle's logic
-  `KS_ASSERT(read_bank_a, take |=> read_enable == bank_of($past(a_set)))
-  `KS_ASSERT(read_word_a, take |=> read_word_q == $past(a_set[WordW-1:0]))
-  `KS_ASSERT(walk_bank_a, walk_visit |=> read_enable == bank_of($past(walk_set_q)))
-  `KS_ASSERT(walk_word_a, walk_visit |=> read_word_q == $past(walk_set_q[WordW-1:0]))
-  `KS_ASSERT(read_idle_a, !take && !walk_visit |=> read_enable == '0)
-  `KS_ASSERT(sweep_bank_a, sweep_write |=> write_enable == bank_of($past(sweep_set_q)))
-  `KS_ASSERT(sweep_word_a, sweep_write |=> write_word_q == $past(sweep_set_q[WordW-1:0]))
-  `KS_ASSERT(sweep_line_a, sweep_write |=> write_line_q == cleared_line())
-  `KS_ASSERT(write_bank_a, line_write |=> write_enable == bank_of($past(b_set_q)))
-  `KS_ASSERT(write_word_a, line_write |=> write_word_q == $past(b_set_q[WordW-1:0]))
-  `KS_ASSERT(write_line_a, line_write |=> write_line_q == $past(new_line))
-  `KS_ASSERT(walk_write_bank_a, walk_write |=> write_enable == bank_of($past(pending_set_q)))
-  `KS_ASSERT(walk_write_word_a, walk_write |=> write_word_q == $past(pending_set_q[WordW-1:0]))
-  `KS_ASSERT(walk_write_line_a, walk_write |=> write_line_q == $past(pending_line_q))
-  `KS_ASSERT(write_idle_a, !sweep_write && !line_write && !walk_write |=> write_enable == '0)
+  // Line memory requests: the pipeline asks for exactly the set and line it
+  // decided, and the memory puts them on the macro pins a cycle later
+  `KS_ASSERT(read_take_a, take |-> bank_read && bank_read_set == a_set)
+  `KS_ASSERT(read_walk_a, walk_visit |-> bank_read && bank_read_set == walk_set_q)
+  `KS_ASSERT(read_idle_a, !take && !walk_visit |-> !bank_read)
+  `KS_ASSERT(sweep_set_a, sweep_write |=> write_set == $past(sweep_set_q))
+  `KS_ASSERT(sweep_line_a, sweep_write |=> write_line == cleared_line())
+  `KS_ASSERT(write_set_a, line_write |=> write_set == $past(b_set_q))
+  `KS_ASSERT(write_line_a, line_write |=> write_line == $past(new_line))
+  `KS_ASSERT(walk_write_set_a, walk_write |=> write_set == $past(pending_set_q))
+  `KS_ASSERT(walk_write_line_a, walk_write |=> write_line == $past(pending_line_q))
+  `KS_ASSERT(write_op_a, write_op_q |-> $past(bank_write) && !$past(sweep_write))
 
   // A live line keeps its ages a permutation and its valid tags distinct
   for (genvar a = 0; a < TrackerWays; a++) begin : g_line_check
