@@ -140,8 +140,8 @@ module ks_ram_banked #(
   // Check the sets of every access
   `KS_PROVE(read_range_a, !read_i || 32'(read_set_i) < SETS)
   `KS_PROVE(write_range_a, !write_i || 32'(write_set_i) < SETS)
-  `KS_PROVE(read_one_bank_a, $onehot0(read_enable))
-  `KS_PROVE(write_one_bank_a, $onehot0(write_enable))
+  `KS_PROVE(read_one_bank_a, (read_enable & (read_enable - 1'b1)) == '0)
+  `KS_PROVE(write_one_bank_a, (write_enable & (write_enable - 1'b1)) == '0)
 
   // Check that the bank pins carry the requests of the cycle before
   `KS_ASSERT(read_bank_a, read_i |=> read_enable == bank_of($past(read_set_i)))
