@@ -113,8 +113,8 @@ target, and `make synth` has not been run end to end.
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
 | `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
-| `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 0edb200 | 15,406 | 32 `fakeregfile_128x64` | +843.9 | 3,985 |
-| `ks_health` (1,024 sets) | `make syn-health` | 1b991bc | 29,039 | 32 | +1,192.5 | 6,982 |
+| `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 23ada26 | 14,335 | 32 `fakeregfile_128x64` | +870.9 | 3,985 |
+| `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
 | `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
 | `ks_ldpc_ent` linked whole (version 1.1, without the monitor) | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
@@ -192,6 +192,7 @@ straight from registers.
 | `ks_tracker` | `make syn-tracker` | 8a1eb0a | Key picked by the registered port grant (67d0caa) | +416.3 | 0 |
 | `ks_tracker` | `make syn-tracker` | 217a5de | Every line macro input from a flop (19cbc71, 217a5de) | +1,038.4 | 0 |
 | `ks_tracker` | `make syn-tracker` | 0edb200 | With the erase queue and walk | +843.9 | 0 |
+| `ks_tracker` | `make syn-tracker` | 23ada26 | Line memory in `ks_ram_banked` | +870.9 | 0 |
 
 The 462 failing endpoints of the soft decoder on d137a4c are the seven low
 write-address pins of the 66 `fakeregfile_128x64` macros of the APP (60) and
@@ -245,6 +246,24 @@ a flop (2,368) or a tie cell (2,240, the write masks and the unused data bits
 of the last macro column). This was read with an OpenSTA query by hand, which
 is not part of the flow. The worst path now runs from the row split setting
 (`cfg_i`) through the set index into the read enable flops (+1,038.4 ps).
+
+The tracker's line memory and the health table's set memory are now one
+library module, `ks_ram_banked`, built on `ks_ram_1r1w`. It takes the number
+of sets, the line width and the sets per bank (128, one row of
+`fakeregfile_128x64` macros) as parameters, and keeps the structure described
+above: every macro pin driven from a flop, the enables held inverted, a read
+line two cycles after its request, and the line written in the last cycle
+held for forwarding. Both units keep their port timing cycle for cycle. The
+tracker keeps its own flag of the writes that its forwarding compare sees,
+because that flag leaves out the sweep writes. The same targets run on
+cdc536a, before the move, give the earlier rows again (15,406 cells and
++843.9 ps for the tracker, 29,039 cells and +1,192.5 ps for the monitor).
+Both units keep their flop counts (1,568 in the tracker, 4,377 in the
+monitor), and only the combinational cell mix differs: 1,071 cells fewer in
+the tracker and 106 more in the monitor. The bank read data is now selected
+from a packed array, which is the likely cause. The worst path of each unit
+is the same as before (`cfg_i` into the erase queue entries in the tracker,
+`clear_i` into the walk set in the monitor).
 
 ### Hard decoder breakdown
 
