@@ -260,9 +260,10 @@ cdc536a, before the move, give the earlier rows again (15,406 cells and
 +843.9 ps for the tracker, 29,039 cells and +1,192.5 ps for the monitor).
 Both units keep their flop counts (1,568 in the tracker, 4,377 in the
 monitor), and only the combinational cell mix differs: 1,071 cells fewer in
-the tracker and 106 more in the monitor. The bank read data is now selected
-from a packed array, which is the likely cause. The worst path of each unit
-is the same as before (`cfg_i` into the erase queue entries in the tracker,
+the tracker and 106 more in the monitor. A trial run with the bank read data
+in an unpacked array, as the units had it, gave 14,781 and 28,958 cells, so
+the count follows the shape of the netlist that the flow is given rather
+than any change of logic. The worst path of each unit is the same as before (`cfg_i` into the erase queue entries in the tracker,
 `clear_i` into the walk set in the monitor).
 
 ### Hard decoder breakdown
