@@ -1,4 +1,5 @@
 +incdir+rtl/lib
+rtl/health/ks_health.vlt
 rtl/ks_pkg.sv
 rtl/lib/ks_ram_1r1w.sv
 rtl/lib/ks_fifo.sv

@@ -53,7 +53,7 @@ expand_sources() {
         return 1
       fi
       while read -r line; do
-        [[ -z $line || $line == +* || $line == //* || $line == \#* ]] && continue
+        [[ -z $line || $line == +* || $line == //* || $line == \#* || $line == *.vlt ]] && continue
         files+=("$repo/$line")
       done < "$repo/$entry"
     else

@@ -27,7 +27,7 @@ KS_DENSITY     := $(word 6,$(KS_ROW))
 # Expand globs and file lists, package and library first
 KS_SOURCES := $(KS_REPO)/rtl/ks_pkg.sv $(sort $(wildcard $(KS_REPO)/rtl/lib/*.sv))
 KS_SOURCES += $(foreach spec,$(KS_SOURCE_SPEC),$(if $(filter %.f,$(spec)),\
-  $(addprefix $(KS_REPO)/,$(shell sed -e '/^[+#]/d' -e '/^\/\//d' $(KS_REPO)/$(spec))),\
+  $(addprefix $(KS_REPO)/,$(shell sed -e '/^[+#]/d' -e '/^\/\//d' -e '/\.vlt$$/d' $(KS_REPO)/$(spec))),\
   $(sort $(wildcard $(KS_REPO)/$(spec)))))
 KS_SOURCES := $(shell printf '%s\n' $(KS_SOURCES) | awk '!seen[$$0]++')
 
