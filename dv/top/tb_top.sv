@@ -47,6 +47,9 @@ module tb_top;
   localparam int unsigned HalfPeriodPs = 1176;
   localparam real ClockHz = 425.0e6;
 
+  // Release read from VERSION
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
+
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
