@@ -587,7 +587,7 @@ coverage``. The exclusions are of four kinds:
 
 - Constant functions, which run only at elaboration to set localparams
   (``ks_crc32``, ``ks_popcount``, the RAM wrappers' macro choice and the
-  statistics address check).
+  statistics address checks of the step and health counters).
 - The arms of ``col_groups`` in the hard decoder that end in a return.
   Verilator counts an arm after its last statement, and a return leaves the
   function before that, so these arms never count whether they run or not.
@@ -1135,7 +1135,9 @@ The lines and branches below stayed uncovered in the run on c0a853e named
 under `Coverage results`_, in both builds unless noted. Line numbers are those
 of the current files.
 The places are real behaviours without a test unless the reason says
-otherwise.
+otherwise. That run also left the health counter address function of
+``ks_regs_stat.sv`` uncovered. It runs only at elaboration and is now excluded
+with the other constant functions, so it is no longer a gap.
 
 .. list-table::
    :header-rows: 1
@@ -1150,8 +1152,6 @@ otherwise.
      - A slot request for no slots. The specification allows only requests for one, two or three slots (Staging), so this arm cannot be reached through the specified interface
    * - ``ks_intake.sv`` line 717
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
-   * - ``ks_regs_stat.sv`` lines 48 and 49
-     - The health counter address function, a constant function that runs only at elaboration, like those excluded in ``dv/coverage/exclusions.txt``. It was added with the health counters and has no exclusion yet
    * - ``ks_health_table.sv`` lines 73 to 75
      - The case items of the slot function. Every decode and erase runs them, and the function's first line has about 275,000 hits, so their zero count is taken to be the way Verilator counts a case inside a function. That cause has not been confirmed
    * - ``ks_regs.sv`` line 523
