@@ -291,6 +291,8 @@ unless noted.
      - A clear with 16 requests queued at a held port, pending requests and reads going on. ``SWEEP`` must read 1 and ``FLOOR`` 0 after the clear. Fails unless pending requests are counted lost and events are dropped during the sweep
    * - ``health_meet``
      - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
+   * - ``health_disturb``
+     - Reads of one block of a clean die with the monitor enabled and a read-disturb threshold of 8, checked at the ports alone so that the test also runs on the gate netlist. Seven reads queued together must make seven senses and no request. Single reads then follow until the senses reach 8, and exactly one request must arrive after the sense that reached the threshold, with the block's die and block, page type 1, READ_DISTURB, a count equal to the block's senses and a score of 0. Four more reads must raise no other request, and ``STAT_REFRESH_RD`` and ``STAT_REFRESH_RET`` must read 1 and 0
    * - ``throughput_health``
      - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
 
@@ -321,8 +323,8 @@ pending requests, the refresh queue of 16 and the copy of W follow the register
 writes that it sees on APB. Member decode events are not visible at the ports,
 so the model takes them from ``u_dut.u_ldpc.health_mdec_valid``,
 ``health_mdec_ready`` and ``health_mdec``. The netlist does not keep these
-wires, so in a ``KS_GATE`` build ``health_stripe`` fails at once and no other
-health test is run at gate level.
+wires, so in a ``KS_GATE`` build ``health_stripe`` fails at once. The gate-level
+check runs ``health_disturb``, which needs no member event.
 
 Every request at the refresh port is checked in every test, health or not. A
 request queued directly must match the model's next one exactly and come no
@@ -1881,7 +1883,8 @@ the two equivalent.
 Gate-level check
 ----------------
 
-``make gate`` runs two checks on the synthesized netlist of the whole top.
+``make gate`` checks the reset from X and runs top-level tests on the
+synthesized netlist of the whole top.
 The client build is 704,980 cells after synthesis (``make syn-client``), which
 is too large to simulate at gate level in a practical time, so the check uses a
 reduced build (``dv/gate/ks_ldpc_gate.sv``). It instantiates ``ks_ldpc`` with
@@ -1914,6 +1917,9 @@ the parameters below and has the same ports as the two shipped builds.
    * - ``NUM_DIES``
      - 16
      - 32
+   * - ``HEALTH_SETS``
+     - 16
+     - 256
 
 The soft decoder cannot go below 32 lanes, because its shifters need at least
 two words of 16 lanes. The reduced build is synthesized by the OpenROAD flow
@@ -1940,10 +1946,10 @@ simulation the Liberty functions and the cell models give the same values.
      - What it checks
    * - Reset from X (``dv/gate/tb_gate_x.sv``)
      - Icarus Verilog 13
-     - Every flop and macro word starts at X, and at least one control output must be X before reset. Inputs are held idle and known (valids low, readies high, data zero). ``rst_ni`` is low for 8 cycles and then released. From the third cycle of reset to 200 cycles after its release, ``desc_ready_o``, ``cpl_valid_o``, ``pready_o``, ``pslverr_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o``, ``freq_valid_o``, ``fd_tready_o`` and ``irq_o`` must be 0 or 1 at every falling clock edge
-   * - ``clean`` top-level test
+     - Every flop and macro word starts at X, and at least one control output must be X before reset. Inputs are held idle and known (valids low, readies high, data zero). ``rst_ni`` is low for 8 cycles and then released. From the third cycle of reset to 200 cycles after its release, every control output must be 0 or 1 at every falling clock edge: ``desc_ready_o``, ``cpl_valid_o``, ``pready_o``, ``pslverr_o``, ``awvalid_o``, ``wvalid_o``, ``bready_o``, ``freq_valid_o``, ``fd_tready_o``, ``irq_o``, the program path's ``pdesc_ready_o``, ``pcpl_valid_o``, ``arvalid_o``, ``rready_o``, ``preq_valid_o`` and ``pd_tvalid_o``, and the refresh port's ``refresh_valid_o``
+   * - ``clean`` and ``health_disturb`` top-level tests
      - Verilator, random initial state
-     - ``tb_top`` built with ``KS_GATE`` against the flattened netlist, seed 103. Profile 0 is ``mixed_z64`` (Z = 64) and profile 1 is ``z32``. 24 clean reads must complete OK with 0 iterations, with the payloads written and checked by the scoreboard, and the block must be idle at the end. The cycle watchdog stops the run at 50,000 cycles
+     - ``tb_top`` built with ``KS_GATE`` against the flattened netlist, which leaves out every testbench monitor that reads a wire inside the block. Each test runs on its seed of ``dv/top/run.sh`` (103 and 213), and every test runs even after one fails. Profile 0 is ``mixed_z64`` (Z = 64) and profile 1 is ``z32``. In ``clean``, 24 clean reads must complete OK with 0 iterations, with the payloads written and checked by the scoreboard, and the block must be idle at the end. ``health_disturb`` checks a READ_DISTURB request at the refresh port, as in the top-level table, and the health model checks every request. The cycle watchdog stops each run at 50,000 cycles. ``GATE_TESTS`` takes another list of tests and seeds (``clean:103 health_disturb:213``)
 
 The run fails when a tool, a cell model, a macro model or the netlist is
 missing, when a macro in the netlist has no model, or when synthesis or either

@@ -8,8 +8,10 @@ work=$(mkdir -p "${1:-$repo/build/gate}" && cd "${1:-$repo/build/gate}" && pwd)
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}"
 export TMPDIR=/tmp
 jobs=${BUILD_JOBS:-2}
-top_test=${GATE_TEST:-clean}
-top_seed=${GATE_SEED:-103}
+
+# Top-level tests on the netlist, each with its seed of dv/top/run.sh. Each must
+# need no wire inside the block, because the netlist keeps none.
+read -ra top_tests <<< "${GATE_TESTS:-clean:103 health_disturb:213}"
 top_watchdog=${GATE_WATCHDOG:-50000}
 top=ks_ldpc_gate
 netlist=$work/$top.v
@@ -23,7 +25,8 @@ fail() {
   exit 1
 }
 
-# Check the tools and the cell and macro models
+# Check the tools, the test list and the cell and macro models
+[[ ${#top_tests[@]} -gt 0 ]] || fail "no top-level test named in GATE_TESTS"
 for tool in yosys iverilog vvp verilator; do
   command -v "$tool" > /dev/null || fail "$tool is not on PATH"
 done
@@ -112,14 +115,31 @@ if [[ $? -ne 0 || ! -x $work/top_obj/tb_top ]]; then
   tail -n 20 "$work/top_build.log"
   fail "Verilator build, see $work/top_build.log"
 fi
-echo "== built in $((SECONDS - t0)) s, running $top_test (seed $top_seed)"
-t0=$SECONDS
-"$work/top_obj/tb_top" +test="$top_test" +seed="$top_seed" +verilator+seed+"$top_seed" \
-  +verilator+rand+reset+2 +watchdog="$top_watchdog" +cases="$repo/dv/tests/cases" 2>&1 |
-  tee "$work/top_$top_test.log"
-if ! grep -q "^TEST PASSED" "$work/top_$top_test.log" ||
-  grep -qE "^ERROR|%Error|Assertion failed" "$work/top_$top_test.log"; then
-  fail "top-level test $top_test on the netlist, see $work/top_$top_test.log"
+echo "== built in $((SECONDS - t0)) s"
+
+# Run each test, and go on after a failure so that every verdict is reported
+passed=0
+failed=0
+for entry in "${top_tests[@]}"; do
+  name=${entry%%:*}
+  seed=${entry##*:}
+  log=$work/top_$name.log
+  echo "== running $name on the netlist (seed $seed)"
+  t0=$SECONDS
+  "$work/top_obj/tb_top" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 +watchdog="$top_watchdog" +cases="$repo/dv/tests/cases" > "$log" 2>&1
+  grep -E "^(summary|TEST|ERROR)|watchdog" "$log" | head -n 20
+  if grep -q "^TEST PASSED" "$log" && ! grep -qE "^ERROR|%Error|Assertion failed" "$log"; then
+    echo "== $name passed on the netlist in $((SECONDS - t0)) s"
+    passed=$((passed + 1))
+  else
+    echo "FAIL gate: top-level test $name on the netlist, see $log"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+if ((failed > 0)); then
+  echo "gate check failed after $((SECONDS - start)) s"
+  exit 1
 fi
-echo "== $top_test passed on the netlist in $((SECONDS - t0)) s"
 echo "gate check passed in $((SECONDS - start)) s"

@@ -95,6 +95,7 @@ tests=(
   "health_reset 210"
   "health_clear 211"
   "health_meet 212"
+  "health_disturb 213"
 )
 
 case $build in

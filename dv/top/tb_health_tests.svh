@@ -762,6 +762,130 @@ class health_tests extends stripe_tests;
     finish_health("health_meet");
   endtask
 
+  // Senses and refresh requests of one block, taken at the ports alone, so that the test also
+  // runs on the gate netlist
+  static bit port_watch = 0;
+  static int watch_die;
+  static int watch_block;
+  static longint unsigned watch_senses;
+  static longint unsigned watch_crossed;
+  static int unsigned watch_threshold;
+  static refresh_req_t watch_requests[$];
+  static longint unsigned watch_request_cycles[$];
+
+  static task watch_ports();
+    while (port_watch) begin
+      @(posedge clk);
+      if (rst_n && freq_valid && freq_ready && int'(freq.die) == watch_die &&
+          int'(freq.row >> 10) == watch_block) begin
+        watch_senses += freq.strobes;
+        if (watch_crossed == 0 && watch_senses >= watch_threshold) watch_crossed = cycle;
+      end
+      if (rst_n && refresh_valid && refresh_ready) begin
+        watch_requests.push_back(refresh);
+        watch_request_cycles.push_back(cycle);
+      end
+    end
+  endtask
+
+  // Reads of one block up to its read-disturb request, checked at the refresh port
+  static task test_health_disturb();
+    int page;
+    int extra_reads;
+    refresh_req_t r;
+    watch_die = 6;
+    watch_block = 345;
+    watch_threshold = 8;
+    watch_senses = 0;
+    watch_crossed = 0;
+    watch_requests.delete();
+    watch_request_cycles.delete();
+    page = 1;
+    start_health(watch_threshold, 16'hFFFF);
+    port_watch = 1;
+    fork
+      watch_ports();
+    join_none
+
+    // One read short of the threshold, queued together
+    for (int i = 0; i < int'(watch_threshold) - 1; i++) begin
+      void'(read_block(watch_die, watch_block, page));
+    end
+    wait_jobs(200_000, "health_disturb below the threshold");
+    repeat (200) @(posedge clk);
+    note($sformatf(
+         "health_disturb: %0d senses of die %0d block 0x%06x below the threshold of %0d",
+         watch_senses,
+         watch_die,
+         watch_block,
+         watch_threshold
+         ));
+    require(watch_senses == watch_threshold - 1, "one sense per read of the clean block");
+    require(watch_requests.size() == 0, "no refresh request below the threshold");
+
+    // Read one at a time until the senses reach the threshold
+    for (int n = 0; n < 4 && watch_senses < watch_threshold; n++) begin
+      void'(read_block(watch_die, watch_block, page));
+      wait_jobs(200_000, "health_disturb at the threshold");
+    end
+    for (int wait_cycles = 0; watch_requests.size() == 0 && wait_cycles < 2000; wait_cycles++) begin
+      @(posedge clk);
+    end
+
+    // Exactly one request, with the block's count of senses
+    if (watch_requests.size() != 1) begin
+      fail($sformatf(
+           "health_disturb: %0d refresh requests after %0d senses, expected 1",
+           watch_requests.size(),
+           watch_senses
+           ));
+    end else begin
+      r = watch_requests[0];
+      note($sformatf(
+           "health_disturb: request for die %0d block 0x%06x page type %0d, %s, count %0d, score %0d, %0d cycles after the sense that reached the threshold",
+           r.die,
+           r.block,
+           r.page_type,
+           r.reason.name(),
+           r.count,
+           r.score,
+           watch_request_cycles[0] - watch_crossed
+           ));
+      if (int'(r.die) != watch_die || int'(r.block) != watch_block) begin
+        fail($sformatf(
+             "health_disturb: request for die %0d block 0x%06x, expected die %0d block 0x%06x",
+             r.die,
+             r.block,
+             watch_die,
+             watch_block
+             ));
+      end
+      if (r.reason != ReasonReadDisturb) begin
+        fail($sformatf("health_disturb: reason %s, expected READ_DISTURB", r.reason.name()));
+      end
+      if (int'(r.page_type) != page) begin
+        fail($sformatf("health_disturb: page type %0d, expected %0d", r.page_type, page));
+      end
+      if (longint'(r.count) != watch_senses) begin
+        fail($sformatf("health_disturb: count %0d, expected %0d senses", r.count, watch_senses));
+      end
+      if (r.score != 0) fail($sformatf("health_disturb: score %0d, expected 0", r.score));
+      require(watch_request_cycles[0] > watch_crossed,
+              "request after the sense that reached the threshold");
+    end
+
+    // Further reads of the requested block raise nothing more
+    extra_reads = 4;
+    for (int i = 0; i < extra_reads; i++) void'(read_block(watch_die, watch_block, page));
+    wait_jobs(200_000, "health_disturb past the threshold");
+    repeat (200) @(posedge clk);
+    require(watch_requests.size() == 1, "no second request for a requested block");
+    reg_expect(AddrStatRefreshRd, 32'd1, '1, "health_disturb STAT_REFRESH_RD");
+    reg_expect(AddrStatRefreshRet, 32'd0, '1, "health_disturb STAT_REFRESH_RET");
+    port_watch = 0;
+    finish_health("health_disturb");
+  endtask
+
   // The hard-decode rate with the monitor enabled and the refresh port held low throughout
   static task test_throughput_health();
     u_health.hold = 1;

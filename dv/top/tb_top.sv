@@ -234,7 +234,7 @@ module tb_top;
 
   // Take member decode events from inside the block, which the netlist does not keep
 `ifdef KS_GATE
-  localparam int unsigned HealthSets = 256;
+  localparam int unsigned HealthSets = 16;
   assign mdec_valid = 1'b0;
   assign mdec_ready = 1'b0;
   assign mdec = '0;
@@ -1105,6 +1105,7 @@ module tb_top;
   `KS_RUN_TEST(health_tests, health_reset)
   `KS_RUN_TEST(health_tests, health_clear)
   `KS_RUN_TEST(health_tests, health_meet)
+  `KS_RUN_TEST(health_tests, health_disturb)
   `KS_RUN_TEST(health_tests, throughput_health)
 
   `undef KS_RUN_TEST
