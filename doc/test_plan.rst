@@ -1956,9 +1956,11 @@ missing, when a macro in the netlist has no model, or when synthesis or either
 check fails. The enterprise and client netlists themselves are not simulated,
 and no other top-level test runs at gate level.
 
-These figures come from one ``make gate`` run on this release's final RTL, on
-two cores of a loaded machine. The synthesis time is the flow's own Yosys
-time. The run took 59 minutes of work and peaked at 6.3 GB in one process.
+These figures come from one ``make gate`` run on 8fdd630, on two cores of a
+loaded machine. Its netlist was synthesized just before by
+``dv/gate/synth.sh`` from the same RTL and wrapper (those of cdc536a), so the
+run reused it. The synthesis time is the flow's own Yosys time, and synthesis
+peaked at 2.5 GB. The peak of the Verilator build was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -1967,20 +1969,25 @@ time. The run took 59 minutes of work and peaked at 6.3 GB in one process.
      - Result
      - Time
    * - Synthesis of the reduced build
-     - 519,476 cells (72,185 flops) and 189 macros
-     - 33 minutes
-   * - Liberty functions in place of the cells (Yosys)
-     - 72,185 flops and 189 macros beside the cell functions
-     - 4.2 minutes
+     - 665,298 cells (96,052 flops) and 212 macros
+     - 19 minutes
    * - Reset from X (Icarus)
-     - Passed. Every control output is X before reset and known from the first checked cycle of reset on
-     - 3.5 minutes with the build
+     - Passed. Every control output, those of the program and refresh ports included, is X before reset and known from the first checked cycle of reset on
+     - 2.6 minutes with the build
+   * - Liberty functions in place of the cells (Yosys)
+     - Done
+     - 3.2 minutes
    * - ``clean`` on the netlist (Verilator)
-     - Passed. 24 of 24 OK in 5,438 cycles
-     - 15 minutes to build, 42 seconds to run
+     - Passed. 24 of 24 OK in 5,415 cycles
+     - 12.6 minutes to build, 28 seconds to run
+   * - ``health_disturb`` on the netlist (Verilator)
+     - Passed. One READ_DISTURB request for die 6, block 0x159, page type 1 with a count of 8, and 12 of 12 reads OK in 5,855 cycles
+     - 21 seconds to run
 
-With a netlist that is newer than every source, ``make gate`` took 16 minutes,
-and 2.7 minutes when the Verilator build was also up to date.
-A copy of the flattened netlist with bit 255 of ``wdata_o`` tied to 0, a
-deliberate test bug that is not kept, failed ``clean`` with 32 scoreboard
-errors.
+With the netlist reused, ``make gate`` took 19 minutes. On the netlist of
+d21f18a, a copy of the flattened netlist with bit 255 of ``wdata_o`` tied to
+0, a deliberate test bug that is not kept, failed ``clean`` with 32
+scoreboard errors. A copy of the reduced build's wrapper that adds 1 to the
+count of every refresh request failed ``health_disturb`` in an RTL run of the
+``KS_GATE`` testbench (count 9, expected 8), in the test's own check and in
+the health model's.
