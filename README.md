@@ -144,7 +144,7 @@ make lint elab test coverage formal mutants
 | `make accuracy` | Soft decoder frame errors against a NumPy float model, every frame decoded by the RTL (about an hour on 8 cores, outside CI) |
 | `make synth`, `make syn-<unit>` | ASAP7 synthesis and timing of every unit, the client build and the enterprise top, or of one unit of `syn/flow/units.txt` (hours, outside CI) |
 | `make syn-ent`, `make syn-ent-link` | The enterprise build timed whole, with the unit netlists linked into the top (outside CI) |
-| `make gate` | Synthesizes a reduced build of the whole top, checks in Icarus Verilog that its netlist leaves reset from X with every control output known, and runs the top-level `clean` test on the netlist (about an hour, outside CI) |
+| `make gate` | Synthesizes a reduced build of the whole top, checks in Icarus Verilog that its netlist leaves reset from X with every control output known, and runs the top-level tests `clean` and `health_disturb` on the netlist (about an hour, outside CI) |
 | `make pnr`, `make pnr-report` | ASAP7 layout of the full-size units and recovery's event pipeline (`PNR_UNITS`), one at a time, and the table of their results (hours, outside CI) |
 | `make pnr-count` | Cell and macro counts of every row of `syn/pnr/units.txt` from the flow's synthesis step alone, before layout (outside CI) |
 
@@ -185,7 +185,7 @@ targets.
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.83% of lines, 99.86% of branches; client 99.87%, 99.86%; 108 named cover points hit, on c0a853e | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 17 of 17 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, and the health table's cover run reached its 13 covers, on c0a853e | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 39 rows: 37 killed (four by the cycle watchdog), m24 and m38 waived, on c0a853e | `make mutants` |
-| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies; 519,476 cells) | leaves reset from X with every control output known, and passes one top-level test | on d21f18a, reset check passed in Icarus, `clean` passed (24 of 24 jobs OK) | `make gate` |
+| Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
 `make test` of this release's clean-clone CI run, each against its own limit,
@@ -211,8 +211,8 @@ parasitics:
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
-| Tracker with the erase queue and walk | 15,406 | 32 | +843.9 ps | `make syn-tracker` | 0edb200 |
-| Media health monitor (`ks_health`, 1,024 sets) | 29,039 | 32 | +1,192.5 ps | `make syn-health` | 1b991bc |
+| Tracker with the erase queue and walk, on the shared banked line memory (`ks_ram_banked`) | 14,335 | 32 | +870.9 ps | `make syn-tracker` | 505900a |
+| Media health monitor (`ks_health`, 1,024 sets), on the shared banked line memory | 29,145 | 32 | +1,193.8 ps | `make syn-health` | 505900a |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
 | Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
@@ -320,9 +320,9 @@ found by a probe or a review, with its reason.
 - A stripe member's decode event is not seen at the ports, so the top-level
   model takes it from the wires between recovery and the monitor
   (`health_mdec_*`) in RTL runs. A gate-level build has no such wires, so
-  `health_stripe` fails there at once and no health test runs on a netlist.
-  The gate-level wrapper and its reset check carry the refresh port, but
-  `make gate` was not run again with the monitor.
+  `health_stripe` fails there at once. `health_disturb`, which reads one
+  block up to a READ_DISTURB request and checks it at the refresh port,
+  needs no such wire and passes on the netlist in `make gate` (8fdd630).
 - The media health monitor passed layout on its second attempt (3d3888b,
   the RTL of this release), with its 32 macros 12 um apart. The first
   attempt, with the macros 4 um apart, left 10,974 routing violations after
@@ -391,7 +391,7 @@ found by a probe or a review, with its reason.
   on 8fd6634).
 - The gate-level check runs on a reduced build, because the client build's
   704,980 cells (`make syn-client`) are too many to simulate at gate level in
-  a practical time. Only the `clean` test runs on the netlist, in Verilator
+  a practical time. Only `clean` and `health_disturb` run on the netlist, in Verilator
   with each cell replaced by its Liberty function, because Verilator did not
   finish elaborating half a million ASAP7 cell models. X propagation through
   the cell models is checked only by the Icarus reset check.
@@ -468,11 +468,12 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Ten uncovered places are
-  listed as gaps in the test plan. Two are new with the monitor: the health
-  counter address function of the statistics, which runs only at
-  elaboration, and three case items of the health table's slot function that
-  every decode runs but Verilator counts as never hit. Five of the others
+  stripe unit is always ready in the block. Nine uncovered places are
+  listed as gaps in the test plan. One is new with the monitor: three case
+  items of the health table's slot function that every decode runs but
+  Verilator counts as never hit. The health counter address function of the
+  statistics runs only at elaboration and is excluded with the other
+  constant functions. Five of the others
   (a default arm of the intake, a staging request for no slots, the default
   arm of the register write decode, the encoder solver's default arm and, in
   the enterprise build, the encoder's die check) are unreachable in the
@@ -500,8 +501,9 @@ found by a probe or a review, with its reason.
 - Program descriptor cause 2 (die out of range) cannot be reached in the
   enterprise build, whose 128 dies fill the 7-bit die field. The top-level
   test `program_desc_error` checks it on the client build only.
-- The gate-level wrapper carries the program ports, but `make gate` was not
-  run again, so no program job has run on a netlist.
+- `make gate` checks the program ports from reset (8fdd630), but no program
+  job runs on a netlist, because the program tests use profiles of Z = 96 to
+  256 and the reduced build stops at Z = 64.
 - A program descriptor is still accepted in the cycle after the encoder sees
   `CONTROL.ENABLE` clear, because `pdesc_ready_o` is a flop, as
   `desc_ready_o` is.
