@@ -260,6 +260,7 @@ insertion delay:
 | Media health monitor, 1,024 sets, first attempt (macros 4 um apart) | d378a2a | not reported | not routed | 10,974 after the first pass | not reached | not reached | stopped when the router ran out of memory |
 | Media health monitor, 1,024 sets, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 36,197 of 36,197 | 0 | +661.2 / +1,257.5 ps | +57.8 / +26.2 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
+| Registers, full size, with the health registers | cdc536a | 36,443 | 36,657 of 36,657 | 0 | +674.1 / +908.0 ps | +83.7 / +37.9 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
 | Profile, full size, with the encoder's ports, third attempt | 548bcf3 | 24,979 | 25,714 of 25,714 | 0 | -286.9 / +587.3 ps | +74.1 / +11.6 ps | fail |
 | Profile, full size, with the encoder's ports, fourth attempt (macros 12 um apart) | ccc9ee2 | 24,888 | 25,586 of 25,586 | 0 | +184.8 / +747.7 ps | +65.2 / +21.1 ps | pass |

@@ -308,6 +308,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `health`, first attempt (macros 4 um apart) | d378a2a | not reported | 32 | not reported | core 42,808 | not routed | 10,974 after the first pass | not reached | not reached | not reached | not reached | stopped |
 | `health`, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 32 | 13,346.8 | 44,526.1 | 36,197 of 36,197 | 0 | +661.2 / 0.0 | +57.8 / 0.0 | +1,257.5 / 0.0 | +26.2 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
+| `regs`, with the health registers | cdc536a | 36,443 | 0 | 4,448.5 | 10,217.8 | 36,657 of 36,657 | 0 | +674.1 / 0.0 | +83.7 / 0.0 | +908.0 / 0.0 | +37.9 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
 | `profile`, fourth attempt | ccc9ee2 | 24,888 | 27 | 82,642.9 | 276,942.2 | 25,586 of 25,586 | 0 | +184.8 / 0.0 | +65.2 / 0.0 | +747.7 / 0.0 | +21.1 / 0.0 | pass |
 | `intake` | 1402f79 | 24,264 | 6 | 5,103.3 | 13,266.0 | 24,611 of 24,611 | 0 | +679.5 / 0.0 | +80.5 / 0.0 | +1,126.7 / 0.0 | +4.9 / 0.0 | pass |
@@ -387,6 +388,18 @@ the recovery check of `rst_ni` at the error log's flops. The run
 took 53 minutes, 9 of them before detailed routing and 42 in it (seven
 iterations, from 15,956 violations to none), and its router peaked at
 10,603,144 KB.
+
+The registers were laid out again on cdc536a, the RTL of version 1.2 with
+the health registers and statistics, and pass on their first attempt. The
+worst setup path at WC runs, as before, from the error log's source valid
+flag (`u_log.src_valid_q`) into an entry of the log (`u_log.log_mem_q`,
++674.1 ps), and the worst hold path at BC lies within the APB state register
+(`state_q`, +37.9 ps). Its router was stopped by the kernel in the first
+iteration of detailed routing, at 11.8 GB, while other builds ran beside it.
+The run was resumed from its global route database (`5_1_grt.odb`) with the
+same settings, so the detailed routing, the final step and the result script
+ran again in full. The resumed detailed routing took 49 minutes and peaked at
+11.9 GB.
 
 The third profile attempt (548bcf3, with the encoder's ports and the
 encodable check) ran to the end after the work on this version had stopped,
