@@ -1820,6 +1820,14 @@ count R starts at 0 for each frame.
 An iteration limit of 0 reports a frame with a nonzero initial syndrome as
 failed with 0 iterations.
 
+A frame whose flips in iteration t are exactly those of iteration t - 1, with
+at least one flip, can never converge. Its x returns to the word it held two
+iterations earlier, R stays the same, and the two words alternate up to the
+limit. The decoder ends such a frame as soon as t has the parity of the limit,
+so it holds the word that the limit would leave, and reports it failed with the
+limit as ``iterations``. The result is the one that the rule gives, and only
+the decode time is shorter.
+
 .. list-table:: ``hard_result_t``
    :header-rows: 1
 

@@ -1398,6 +1398,286 @@ class top_tests extends top_env;
     check_idle("random_mix");
   endtask
 
+  // Read-path figures of the throughput tests. Levels are summed and their peaks kept every
+  // cycle from the window's first completion, and a copy is taken at each later completion,
+  // so that the report can pick the copy at the window's last one.
+  localparam int PathContexts = 0;
+  localparam int PathSlots = 1;
+  localparam int PathSlotWait = 2;
+  localparam int PathGranted = 3;
+  localparam int PathFlash = 4;
+  localparam int PathPlanes = 5;
+  localparam int PathPayload = 6;
+  localparam int PathLevels = 7;
+  localparam int DecLoad = 0;
+  localparam int DecDecode = 1;
+  localparam int DecUnload = 2;
+  localparam int DecBusy = 3;
+  localparam int DecIdleWaiting = 4;
+  localparam int DecIdleEmpty = 5;
+  localparam int DecExposedLoad = 6;
+  localparam int DecUnloadHeld = 7;
+  localparam int DecCoreLoad = 8;
+  localparam int DecCoreUnload = 9;
+  localparam int DecCoreWaiting = 10;
+  localparam int DecCoreEmpty = 11;
+  localparam int DecFigures = 12;
+  localparam int PathIterations = 17;
+
+  typedef struct {
+    longint unsigned cycles;
+    longint unsigned level_sum[PathLevels];
+    int unsigned level_peak[PathLevels];
+    longint unsigned dec[NumHardDec][DecFigures];
+    longint unsigned input_beats;
+    longint unsigned input_stalls;
+    longint unsigned w_beats;
+    longint unsigned decodes[NumHardDec];
+    longint unsigned failed[NumHardDec];
+    longint unsigned decode_iterations[NumHardDec];
+    longint unsigned failed_iterations[NumHardDec];
+    longint unsigned converged_at[PathIterations];
+    longint unsigned cycled[PathIterations];
+    longint unsigned cycle_left;
+  } path_snap_t;
+
+  // States (current word and relaxation) a frame has passed through, by decoder, to find
+  // failed decodes that repeat a state and so cannot converge
+  static longint unsigned state_keys[int];
+  static longint unsigned state_hash[NumHardDec];
+  static int state_count[NumHardDec];
+  static int state_period[NumHardDec];
+  static int state_repeat[NumHardDec];
+
+  static path_snap_t path_snaps[int];
+  static bit path_watch_on = 0;
+
+  // Sample the read path each cycle while the test runs
+  static task watch_read_path();
+`ifndef KS_GATE
+    path_snap_t s;
+    int unsigned seen;
+    longint unsigned grants;
+    longint unsigned issues;
+    bit on;
+    grants = 0;
+    issues = 0;
+    on = 0;
+    seen = cpl_cycles.size();
+    path_snaps.delete();
+    while (path_watch_on) begin
+      int unsigned level[PathLevels];
+      bit busy[NumHardDec][DecFigures];
+      int next_state[NumHardDec];
+      bit next_unloading[NumHardDec];
+      bit waiting;
+      @(posedge clk);
+      if (!rst_n) continue;
+
+      // Count grants and issues for the reads between them
+      if (u_dut.u_ldpc.sevt_valid && u_dut.u_ldpc.sevt_ready &&
+          u_dut.u_ldpc.sevt.kind == StgGrant) begin
+        grants++;
+      end
+      if (freq_valid && freq_ready) issues++;
+
+      // Start at the window's first completion, then copy at each later one
+      while (seen < cpl_cycles.size()) begin
+        if (seen == HostCtx) begin
+          s = '{default: 0};
+          on = 1;
+          for (int d = 0; d < NumHardDec; d++) state_repeat[d] = -1;
+        end
+        if (on) path_snaps[seen] = s;
+        seen++;
+      end
+      if (!on) continue;
+
+      level[PathContexts] = int'(u_dut.u_ldpc.host_ctx_used);
+      level[PathSlots] = NumSlots - int'(u_dut.u_ldpc.free_slots);
+      level[PathSlotWait] = int'(u_dut.u_ldpc.u_staging.u_pool.g_queue[0].u_queue.count_q) +
+          int'(u_dut.u_ldpc.u_staging.u_pool.g_queue[1].u_queue.count_q);
+      level[PathGranted] = int'(grants - issues);
+      level[PathFlash] = int'(u_chan.in_flight());
+      level[PathPlanes] = int'(u_dut.u_ldpc.u_recovery.u_out.u_disp_fifo.count_q) +
+          $countones(u_dut.u_ldpc.u_recovery.u_out.disp_valid_q);
+      level[PathPayload] = int'(u_dut.u_ldpc.u_postdec.u_write.w_count);
+      s.cycles++;
+      for (int k = 0; k < PathLevels; k++) begin
+        s.level_sum[k] += level[k];
+        if (level[k] > s.level_peak[k]) s.level_peak[k] = level[k];
+      end
+      if (fd_tvalid && fd_tready) s.input_beats++;
+      if (fd_tvalid && !fd_tready) s.input_stalls++;
+      if (wvalid && wready) s.w_beats++;
+
+      // Take each decoder's loader, core and unloader
+      waiting = u_dut.u_ldpc.u_recovery.u_out.disp_head_valid;
+      busy = '{default: 0};
+`define KS_TB_DEC_SAMPLE(d) \
+      busy[d][DecLoad] = u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.load_busy || \
+          u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.load_start_q; \
+      busy[d][DecDecode] = u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.core_busy || \
+          u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.core_start_q; \
+      busy[d][DecUnload] = u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.unl_busy; \
+      busy[d][DecUnloadHeld] = u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.pay_valid_o && \
+          !u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.pay_ready_i; \
+      busy[d][DecIdleWaiting] = waiting || u_dut.u_ldpc.u_recovery.u_out.disp_valid_q[d]; \
+      next_state[d] = int'(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.set_state_q[ \
+          u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.dec_ptr_q]); \
+      next_unloading[d] = u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.x_busy_q[ \
+          u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.dec_ptr_q]; \
+      if (u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.start_i) begin \
+        state_hash[d] = 0; \
+        state_count[d] = 0; \
+        state_repeat[d] = -1; \
+      end \
+      if (u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.x_we_o) begin \
+        longint unsigned h; \
+        h = ks_nand_vt_pkg::mix64(64'(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.x_waddr_o)); \
+        for (int k = 0; k < $bits(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.x_wdata_o) / 64; \
+             k++) begin \
+          h = ks_nand_vt_pkg::mix64( \
+              h ^ u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.x_wdata_o[64*k+:64]); \
+        end \
+        state_hash[d] ^= h; \
+      end \
+      if (int'(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.state_q) == 3) begin \
+        longint unsigned key; \
+        key = ks_nand_vt_pkg::mix64( \
+            state_hash[d] ^ 64'(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.relax_q)); \
+        for (int i = 0; i < state_count[d]; i++) begin \
+          if (state_repeat[d] < 0 && state_keys[d*256+i] == key) begin \
+            state_repeat[d] = state_count[d] + 1; \
+            state_period[d] = state_count[d] - i; \
+          end \
+        end \
+        state_keys[d*256+state_count[d]] = key; \
+        state_count[d]++; \
+        state_hash[d] = 0; \
+      end \
+      if (u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.done_valid_o && \
+          u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.done_ready_i && \
+          !u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.converged_o && state_repeat[d] >= 0) begin \
+        s.cycled[state_period[d] < PathIterations ? state_period[d] : PathIterations - 1]++; \
+        s.cycle_left += int'(u_dut.u_ldpc.g_hard_dec[d].u_hard_dec.u_core.iterations_o) - \
+            state_repeat[d]; \
+      end \
+      if (u_dut.u_ldpc.hres_valid[d] && u_dut.u_ldpc.hres_ready[d]) begin \
+        s.decodes[d]++; \
+        s.decode_iterations[d] += u_dut.u_ldpc.hres[d].iterations; \
+        if (u_dut.u_ldpc.hres[d].converged) begin \
+          s.converged_at[u_dut.u_ldpc.hres[d].iterations < PathIterations ? \
+              int'(u_dut.u_ldpc.hres[d].iterations) : PathIterations - 1]++; \
+        end else begin \
+          s.failed[d]++; \
+          s.failed_iterations[d] += u_dut.u_ldpc.hres[d].iterations; \
+        end \
+      end
+      `KS_TB_DEC_SAMPLE(0)
+`ifndef KS_CLIENT
+      `KS_TB_DEC_SAMPLE(1)
+      `KS_TB_DEC_SAMPLE(2)
+`endif
+`undef KS_TB_DEC_SAMPLE
+      for (int d = 0; d < NumHardDec; d++) begin
+        bit any;
+        any = busy[d][DecLoad] || busy[d][DecDecode] || busy[d][DecUnload];
+        for (int k = DecLoad; k <= DecUnload; k++) s.dec[d][k] += busy[d][k];
+        s.dec[d][DecBusy] += any;
+        s.dec[d][DecIdleWaiting] += !any && busy[d][DecIdleWaiting];
+        s.dec[d][DecIdleEmpty] += !any && !busy[d][DecIdleWaiting];
+        s.dec[d][DecExposedLoad] += busy[d][DecLoad] && !busy[d][DecDecode];
+        s.dec[d][DecUnloadHeld] += busy[d][DecUnloadHeld];
+
+        // Name what an idle core waits for: its next set's load or unload, or a frame
+        if (!busy[d][DecDecode]) begin
+          if (next_state[d] == 1) s.dec[d][DecCoreLoad]++;
+          else if (next_state[d] == 2 && next_unloading[d]) s.dec[d][DecCoreUnload]++;
+          else if (busy[d][DecIdleWaiting]) s.dec[d][DecCoreWaiting]++;
+          else s.dec[d][DecCoreEmpty]++;
+        end
+      end
+    end
+`endif
+  endtask
+
+  // Print the read-path figures between two completions of the window
+  static function void show_read_path(string what, int first, int last);
+    path_snap_t a;
+    path_snap_t b;
+    real span;
+    string names[PathLevels];
+    if (!path_snaps.exists(first) || !path_snaps.exists(last)) begin
+      fail($sformatf("%s: no read-path figures for completions %0d to %0d", what, first, last));
+      return;
+    end
+    a = path_snaps[first];
+    b = path_snaps[last];
+    span = real'(b.cycles - a.cycles);
+    if (span == 0.0) begin
+      fail($sformatf("%s: read-path window of no cycles", what));
+      return;
+    end
+    for (int d = 0; d < NumHardDec; d++) begin
+      longint unsigned f[DecFigures];
+      for (int k = 0; k < DecFigures; k++) f[k] = b.dec[d][k] - a.dec[d][k];
+      $display(
+          "%s: decoder %0d load %0.1f%% decode %0.1f%% unload %0.1f%% (held %0.1f%%), busy %0.1f%%, idle %0.1f%% with a frame waiting and %0.1f%% without, decode idle while loading %0.1f%%",
+          what, d, 100.0 * f[DecLoad] / span, 100.0 * f[DecDecode] / span,
+          100.0 * f[DecUnload] / span, 100.0 * f[DecUnloadHeld] / span, 100.0 * f[DecBusy] / span,
+          100.0 * f[DecIdleWaiting] / span, 100.0 * f[DecIdleEmpty] / span,
+          100.0 * f[DecExposedLoad] / span);
+      $display(
+          "%s: decoder %0d core idle %0.1f%% on its next set's load, %0.1f%% on its unload, %0.1f%% with a frame queued, %0.1f%% with none",
+          what, d, 100.0 * f[DecCoreLoad] / span, 100.0 * f[DecCoreUnload] / span,
+          100.0 * f[DecCoreWaiting] / span, 100.0 * f[DecCoreEmpty] / span);
+      $display(
+          "%s: decoder %0d %0d decodes at %0.2f iterations, %0d failed at %0.2f, %0.1f decode cycles a decode",
+          what, d, b.decodes[d] - a.decodes[d],
+          real'(b.decode_iterations[d] - a.decode_iterations[d]) / real'(b.decodes[d] - a.decodes[d]),
+          b.failed[d] - a.failed[d],
+          b.failed[d] == a.failed[d] ? 0.0 : real'(b.failed_iterations[d] - a.failed_iterations[d]) /
+              real'(b.failed[d] - a.failed[d]),
+          real'(f[DecDecode]) / real'(b.decodes[d] - a.decodes[d]));
+    end
+    names = '{
+        "contexts held",
+        "slots held",
+        "reads waiting for a slot",
+        "reads granted and not issued",
+        "reads issued and not returned",
+        "planes waiting for a decoder",
+        "payload beats at the AXI master"
+    };
+    for (int k = 0; k < PathLevels; k++) begin
+      int unsigned peak;
+      // The peak is over the copy at the last completion, which counts from the first
+      peak = b.level_peak[k];
+      $display("%s: %s mean %0.1f peak %0d", what, names[k],
+               real'(b.level_sum[k] - a.level_sum[k]) / span, peak);
+    end
+    begin
+      string line;
+      line = "";
+      for (int k = 0; k < PathIterations; k++) begin
+        line = {line, $sformatf(" %0d", b.converged_at[k] - a.converged_at[k])};
+      end
+      $display("%s: converged decodes by iterations 0 to %0d:%s", what, PathIterations - 1, line);
+      line = "";
+      for (int k = 0; k < PathIterations; k++) begin
+        line = {line, $sformatf(" %0d", b.cycled[k] - a.cycled[k])};
+      end
+      $display(
+          "%s: failed decodes that repeat a state, by period 0 to %0d:%s, %0d iterations from the repeat to the limit",
+          what, PathIterations - 1, line, b.cycle_left - a.cycle_left);
+    end
+    $display("%s: flash input busy %0.1f%%, held %0.1f%%, AXI write data busy %0.1f%%", what,
+             100.0 * (b.input_beats - a.input_beats) / span,
+             100.0 * (b.input_stalls - a.input_stalls) / span,
+             100.0 * (b.w_beats - a.w_beats) / span);
+  endfunction
+
   // Hard-decode throughput of the enterprise build
   static task test_throughput();
     int total;
@@ -1429,6 +1709,10 @@ class top_tests extends top_env;
     u_chan.latency_min = '{21250, 42500};
     u_chan.latency_max = '{38250, 68000};
     u_desc.gap_percent = 0;
+    path_watch_on = 1;
+    fork
+      watch_read_path();
+    join_none
     total = 1100;
     for (int i = 0; i < total; i++) void'(submit(0, big_name, i));
     wait_jobs(2_000_000);
@@ -1454,6 +1738,8 @@ class top_tests extends top_env;
     $display(
         "throughput: %0.3f GB/s of corrected payload at %0.2f iterations per OK frame (%0.2f over all frames)",
         rate / 1.0e9, ok_average, real'(iterations) / real'(cpl_iterations.size()));
+    show_read_path("throughput", first, last);
+    path_watch_on = 0;
     require(last - first >= 500, "steady window of at least 500 completions");
     require(ok_average >= 3.0, $sformatf(
             "average of %0.2f iterations per OK frame, below the 3.0 of the stated condition",

@@ -119,15 +119,25 @@ module ks_hard_dec_core
   logic continue_iter;
   logic finish_zero;
   logic finish_limit;
+  logic finish_cycle;
+  logic cycle_found;
+  logic start_iter;
+  logic flipped_q;
   logic [MaxRows-1:0] row_nonzero_q;
   logic synd_zero;
   logic drained;
 
   assign entry = fresh_q ? map_rdata_i : entry_q;
   assign synd_zero = row_nonzero_q == '0;
-  assign continue_iter = state_q == CoreCheck && !synd_zero && iter_q != max_iter_q;
+  assign continue_iter = state_q == CoreCheck && !synd_zero && iter_q != max_iter_q &&
+      !finish_cycle;
   assign finish_zero = state_q == CoreCheck && synd_zero;
-  assign finish_limit = state_q == CoreCheck && !synd_zero && iter_q == max_iter_q;
+  assign finish_limit = state_q == CoreCheck && !synd_zero && (iter_q == max_iter_q || finish_cycle);
+
+  // A frame whose flips repeat those of the iteration before alternates between two words
+  // until the limit, so it fails at once when the limit falls on the word it holds
+  assign finish_cycle = state_q == CoreCheck && !synd_zero && cycle_found &&
+      max_iter_q[0] == iter_q[0];
   assign issue = state_q == CoreRun || continue_iter;
   assign issued_valid = issue;
   assign issue_last = grp_q == col_groups(entry.degree) - 2'd1;
@@ -305,6 +315,7 @@ module ks_hard_dec_core
   logic [LANES-1:0] x_new_q;
   logic [LANES-1:0] differ_q;
   logic t4_flipped_q;
+  logic [LANES-1:0] flip_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -320,6 +331,7 @@ module ks_hard_dec_core
       x_new_q <= x_cur ^ flip;
       differ_q <= x_cur ^ flip ^ y_rdata_i;
       t4_flipped_q <= |flip;
+      flip_q <= flip;
     end
   end
 
@@ -327,12 +339,55 @@ module ks_hard_dec_core
   assign x_waddr_o = t4_col_q;
   assign x_wdata_o = x_new_q;
 
+  // Compare each column's flips with those of the iteration before
+  logic [LANES-1:0] last_flip;
+  logic [LANES-1:0] last_flip_q;
+  logic same_valid_q;
+  logic same_q;
+  logic same_iter_q;
+
+  ks_ram_1r1w #(
+      .WIDTH(LANES),
+      .DEPTH(MaxCols)
+  ) u_last_flips (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (t4_valid_q),
+      .waddr_i(t4_col_q),
+      .wdata_i(flip_q),
+      .re_i   (bits_re_o),
+      .raddr_i(bits_raddr_o),
+      .rdata_o(last_flip)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (decide) begin
+      last_flip_q <= last_flip;
+    end
+    same_q <= flip_q == last_flip_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      same_valid_q <= 1'b0;
+      same_iter_q  <= 1'b0;
+    end else begin
+      same_valid_q <= t4_valid_q;
+      if (start_iter) begin
+        same_iter_q <= 1'b1;
+      end else if (same_valid_q && !same_q) begin
+        same_iter_q <= 1'b0;
+      end
+    end
+  end
+
+  // The flips of the first iteration have nothing to repeat
+  assign cycle_found = same_iter_q && flipped_q && !first_iter_q;
+
   // Count bits that differ from the channel word, for the iteration's result
   logic [LaneCountW-1:0] differ_count;
   logic [CountPipe-1:0] count_valid_q;
   logic [CorrW-1:0] corrected_q;
-  logic flipped_q;
-  logic start_iter;
 
   ks_popcount #(
       .WIDTH(LANES),
@@ -475,7 +530,8 @@ module ks_hard_dec_core
   logic [SyndW-1:0] final_weight_q;
   logic [CorrW-1:0] result_corrected_q;
 
-  assign drained = line_valid_q == '0 && !f1_valid_q && !t4_valid_q && count_valid_q == '0;
+  assign drained = line_valid_q == '0 && !f1_valid_q && !t4_valid_q && count_valid_q == '0 &&
+      !same_valid_q;
   assign fold_o = state_q == CoreDrain && drained;
   assign start_iter = (state_q == CoreIdle && start_i) || continue_iter;
   assign weight_start = finish_limit;
@@ -553,6 +609,7 @@ module ks_hard_dec_core
           end else if (finish_limit) begin
             state_q <= CoreWeight;
             converged_q <= 1'b0;
+            iter_q <= max_iter_q;
           end else begin
             state_q <= iter_issued ? CoreDrain : CoreRun;
             iter_q <= iter_q + 1'b1;
@@ -611,6 +668,9 @@ module ks_hard_dec_core
   `KS_ASSERT(replay_range_a, state_q != CoreIdle |-> replay_q >= 3'd4 && replay_q <= 3'(ReplayMax))
   `KS_ASSERT(groups_fit_a, issue |-> 3'(col_groups(entry.degree)) <= replay_q - 3'd3)
   `KS_ASSERT(degree_range_a, issue |-> entry.degree <= DegreeW'(MaxRows))
+
+  // A repeated pair of words ends a frame before its limit
+  `KS_COVER(cycle_stop_c, finish_cycle && iter_q != max_iter_q)
 
   // A frame is never reported converged with a nonzero syndrome
   `KS_ASSERT(converged_zero_a, done_valid_o && converged_o |-> synd_i == '0)
