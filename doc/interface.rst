@@ -964,6 +964,98 @@ held this way is counted in ``STATUS``. A read that never ends holds its context
 until reset. This keeps a late plane from being taken as the read of a later
 job on the same context, whose read tag could match.
 
+Read throughput
+---------------
+
+The hard decoders set the read rate of the enterprise build. Each of the three
+holds two frame sets, so it loads the next frame and sends the payload of the
+last one while it decodes. Frames wait in one dispatch queue and go to
+whichever decoder has a set free. An iteration takes one cycle for each block
+column of degree 4 or less and about 8 cycles more to fold the flips into the
+syndrome, which is 160 cycles for a Z = 256 profile of 152 block columns.
+
+9 GB/s of payload at ``kb`` = 140 and Z = 256 is one completion every 211
+cycles at 425 MHz, so the three decoders have 634 decoder cycles for each
+completion. A completion costs every hard decode of its job and not only the
+one that succeeded. A frame whose first decode fails at the iteration limit is
+read again and decoded again, so its failed decode counts too. The iteration
+count of a completion is that of its last decode only.
+
+The top-level ``throughput`` test measures the rate with the decoders as the
+only limit (`Measured read path`_). Every context is held and about 100 planes
+wait for a decoder throughout its window, while the flash data input is busy
+three quarters of the time and no read waits for a slot. The decoders decode
+in about 97 % of the cycles. They spend the rest waiting for the next set's
+load after a frame of one iteration, or for the previous payload to leave the
+other set. So the rate is the decoder cycles that each completion takes.
+
+About 5 % of the first decodes fail at the reset limit of 16 iterations, and
+these failed decodes take a fifth of the decoder cycles. Every failed decode
+that the test saw had entered a cycle of two words within a few iterations
+and flipped the same bits back and forth until the limit. The decoder now ends
+such a frame as soon as the outcome is known (`Hard decoder (ks_hard_dec)`_),
+with the same result, and this makes the difference between the two rows of
+the table.
+
+Measured read path
+~~~~~~~~~~~~~~~~~~
+
+The figures below were printed by ``throughput`` on seed 132 (``dv/top/run.sh
+BUILD ent throughput_2``) over its window of 587 completions, before and after
+the early end of two-word cycles. The test plan lists the rate on every seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Rate (GB/s)
+     - 8.676
+     - 9.961
+   * - Cycles a completion
+     - 219.5
+     - 191.1
+   * - Iterations per OK completion
+     - 3.10
+     - 3.10
+   * - Hard decodes, and failed at the limit
+     - 620, 32
+     - 620, 31
+   * - Decoder cycles spent decoding per completion
+     - 637
+     - 555
+   * - Share of decoder cycles spent decoding
+     - 96.8 %
+     - 96.8 %
+   * - Core idle on the next set's load, on an unload
+     - 1.3 %, 1.8 %
+     - 1.9 %, 1.2 %
+   * - Contexts held, mean
+     - 256.0
+     - 256.0
+   * - Slots held, mean (peak)
+     - 249.7 (252)
+     - 249.7 (252)
+   * - Reads waiting for a slot, mean (peak)
+     - 0.0 (1)
+     - 0.0 (1)
+   * - Reads in the channel, mean (peak)
+     - 149.7 (168)
+     - 167.6 (180)
+   * - Planes waiting for a decoder, mean (peak)
+     - 99.0 (115)
+     - 80.9 (92)
+   * - Payload beats waiting at the AXI master, peak
+     - 1
+     - 1
+   * - Flash data input busy
+     - 75.2 %
+     - 84.9 %
+   * - AXI write data busy
+     - 63.8 %
+     - 73.3 %
+
 Program path
 ------------
 

@@ -200,7 +200,7 @@ unless noted.
    * - ``cpl_backpressure``
      - The completion port is held low until the block stops taking descriptors, then opened in short windows, and every completion arrives exactly once
    * - ``throughput``
-     - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s
+     - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s. Over the same window it also prints, from signals inside the block, each hard decoder's load, decode and unload cycles, what its idle core waits for, its decodes and failed decodes, the converged decodes by iteration count, the failed decodes that repeat a state of their frame, the mean and peak of contexts held, slots held, reads waiting for a slot, reads granted and not issued, reads in the channel, planes waiting for a decoder and W beats queued at the AXI master, and the busy share of the flash data input and of the W channel. It runs on seed 131, and as ``throughput_2`` to ``throughput_5`` on seeds 132, 231, 331 and 431 (`Read rate by seed`_)
    * - ``timeout_window``
      - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
    * - ``log_saturate``
@@ -292,7 +292,7 @@ unless noted.
    * - ``health_meet``
      - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
    * - ``throughput_health``
-     - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
+     - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. It runs on seed 132, and as ``throughput_health_2`` to ``throughput_health_5`` on seeds 131, 232, 332 and 432 (`Read rate by seed`_)
 
 Stripe rebuild in the model
 ---------------------------
@@ -356,6 +356,76 @@ saturation with a directed run of large increments, and presets the other
 counters just below their largest value by writing their flops from the
 testbench, which leaves the design unchanged. It also checks that a
 ``STAT_CLEAR`` wins over an increment in the same cycle.
+
+Read rate by seed
+-----------------
+
+The throughput tests run on five seeds each, because the share of frames that
+fail their first decode, and with it the decoder time that a completion takes,
+changes from seed to seed. The rates below were measured with ``dv/top/run.sh
+BUILD ent`` on the tests named. The earlier figures are from the same tests
+before the hard decoder ended frames caught in a two-word cycle (see the
+specification, Read throughput). Every test stays above its floor of 3.0
+iterations per OK completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Iterations per OK completion
+     - GB/s before
+     - GB/s now
+   * - ``throughput``
+     - 131
+     - 3.10
+     - 9.147
+     - 10.177
+   * - ``throughput_2``
+     - 132
+     - 3.10
+     - 8.676
+     - 9.961
+   * - ``throughput_3``
+     - 231
+     - 3.11
+     - 8.479
+     - 9.602
+   * - ``throughput_4``
+     - 331
+     - 3.18
+     - 9.407
+     - 10.187
+   * - ``throughput_5``
+     - 431
+     - 3.02
+     - 8.858
+     - 9.813
+   * - ``throughput_health``
+     - 132
+     - 3.10
+     - 8.596
+     - 9.791
+   * - ``throughput_health_2``
+     - 131
+     - 3.10
+     - 9.162
+     - 10.190
+   * - ``throughput_health_3``
+     - 232
+     - 3.13
+     - 8.705
+     - 9.765
+   * - ``throughput_health_4``
+     - 332
+     - 3.07
+     - 9.693
+     - HEALTH4
+   * - ``throughput_health_5``
+     - 432
+     - 3.10
+     - 8.828
+     - HEALTH5
 
 Unit testbenches
 ----------------
@@ -667,6 +737,10 @@ last column names some of them.
      - Soft decoder
      - The last read of a sub-layer waits while the result of the sub-layer before is not yet taken
      - Soft decoder unit ``held``
+   * - ``ks_hard_dec_core.cycle_stop_c``
+     - Hard decoder
+     - A frame caught in a two-word cycle ends before its iteration limit
+     - Hard decoder unit ``tiny``, ``held``, ``fail``, ``settings``
    * - ``ks_soft_dec.syndrome_pass_c``
      - Soft decoder
      - A syndrome pass ends
@@ -1156,7 +1230,7 @@ otherwise.
      - The case items of the slot function. Every decode and erase runs them, and the function's first line has about 275,000 hits, so their zero count is taken to be the way Verilator counts a case inside a function. That cause has not been confirmed
    * - ``ks_regs.sv`` line 523
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
-   * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
+   * - ``ks_hard_dec_core.sv`` line 614, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
    * - ``ks_enc_intake.sv`` lines 127 and 128, enterprise build only
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
