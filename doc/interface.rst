@@ -981,8 +981,8 @@ one that succeeded. A frame whose first decode fails at the iteration limit is
 read again and decoded again, so its failed decode counts too. The iteration
 count of a completion is that of its last decode only.
 
-The top-level ``throughput`` test measures the rate with the decoders as the
-only limit (`Measured read path`_). Every context is held and about 100 planes
+In the top-level ``throughput`` test the decoders are the only limit
+(`Measured read path`_). Every context is held and about 100 planes
 wait for a decoder throughout its window, while the flash data input is busy
 three quarters of the time and no read waits for a slot. The decoders decode
 in about 97 % of the cycles. They spend the rest waiting for the next set's
@@ -990,12 +990,12 @@ load after a frame of one iteration, or for the previous payload to leave the
 other set. So the rate is the decoder cycles that each completion takes.
 
 About 5 % of the first decodes fail at the reset limit of 16 iterations, and
-these failed decodes take a fifth of the decoder cycles. Every failed decode
-that the test saw had entered a cycle of two words within a few iterations
-and flipped the same bits back and forth until the limit. The decoder now ends
-such a frame as soon as the outcome is known (`Hard decoder (ks_hard_dec)`_),
-with the same result, and this makes the difference between the two rows of
-the table.
+these failed decodes would take a fifth of the decoder cycles. Every failed
+decode that the test saw on seeds 131 and 132 had entered a cycle of two words,
+on average by its seventh iteration, and then flipped the same bits back and
+forth up to the limit. The decoder ends such a frame as soon as the outcome is
+known (`Hard decoder (ks_hard_dec)`_), with the same result, and this makes the
+difference between the two columns of the table.
 
 Measured read path
 ~~~~~~~~~~~~~~~~~~
