@@ -456,7 +456,7 @@ a closing line with no failed check and no assertion error in its log.
      - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128, block rows of a single circulant), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. ``reopen`` pulses the invalidate of the profile whose circulant list is being fetched, in each cycle from the first cycle of the list request to past the last beat. The frame must decode with the list it fetched, and the next frame of the same number and generation, on another matrix, must fetch the list again. The two cycles between the dispatch handshake and the list request are left out, because the specification does not say whether they belong to the fetch. ``reopen_end`` puts the invalidate in the cycle after the last beat, in which the copy is made usable, in six rounds. ``single`` decodes ``soft_single_z64``, whose block rows 0, 3 and 5 hold a single circulant, with the generator's cross-check frames and random reads, between frames of ``z32``. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
    * - ``dv/hard_dec`` (256 and 128 lanes)
      - ``clean``, ``correct``, ``mixed``, ``fail``, ``wrong``, ``reload``, ``settings``, ``reset``, ``random``, ``sense``, ``throughput``, ``held``, ``tiny``, and the self-test of the reference ``ks_ref_code_pkg``
-     - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``held`` closes the result port, and in other rounds the payload port, queues ten converging frames and keeps the port closed until no frame has been dispatched for 3,000 cycles. It then expects nothing taken at the closed port, the port still offered, and all ten results and payloads after it opens. Two more rounds hold the result port on frames that never converge at an iteration limit of 2, which free their set at once, so a third frame finishes while two results wait at the port. ``tiny`` decodes errors on the zero codeword of profiles that the testbench builds, of one or two block rows and two to eight block columns with only the first and last column filled, next to frames of ``z32_n8`` and ``z32_n16``. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile
+     - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``held`` closes the result port, and in other rounds the payload port, queues ten converging frames and keeps the port closed until no frame has been dispatched for 3,000 cycles. It then expects nothing taken at the closed port, the port still offered, and all ten results and payloads after it opens. Two more rounds hold the result port on frames that never converge at an iteration limit of 2, which free their set at once, so a third frame finishes while two results wait at the port. ``tiny`` decodes errors on the zero codeword of profiles that the testbench builds, of one or two block rows and two to eight block columns with only the first and last column filled, next to frames of ``z32_n8`` and ``z32_n16``. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile. A frame that the decoder ends early in a two-word cycle (``cycle_stop_c``) is compared with the reference run to its limit, like every other result
    * - ``dv/staging``
      - ``hard``, ``soft``, ``conflict``, ``errors``, ``release``, ``pressure``, ``reset``, ``random``, ``rate``, ``bank_rate``, ``long_plane``, ``release_wait``, and a small pool
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads. ``bank_rate`` sends five soft reads in lockstep, one beat of each in turn, so that every strobe beat reads the banks of the write-backs ahead of it, with planes of one, two and three beats of seven strobes and one-beat planes of three strobes. Every write-back is held at most once and stops the beat at the head for at most the one cycle in which it lands, so the specification allows at most one such wait per beat. A read's next beat comes five beats later, after its own write-back has landed, so no beat waits on a pending row. Each shape therefore fails below 0.5 beats per offered cycle, and also on a cycle in which the channel offers no beat and on any read that is not compared in full. ``long_plane`` runs on both pool sizes and sends planes of 256, 257, 258, 400 and 700 beats, past the end of the 8-bit beat counter, in hard reads and in any strobe of soft reads whose planes are 1 to 152 beats long. Each such read must end with a wrong-length status only after its last beat and log its plane length error, while a clean read beside it is read back in full. ``release_wait`` runs on both pool sizes and fills the pool with held reads, so that slot requests wait. It then releases the contexts of two class heads, of a request between two others of its class, and of a head in the cycle in which one or two slots are freed. A withdrawn request must get no grant and no event, also in 2,000 idle cycles at the end with every slot free, the requests behind it must be granted in class order, and a later request of the same context must be granted and read back in full. A release in the cycle of a context's own request acts on the read before it, so that request must stand. It must be granted the one slot that the release frees, or wait on a full pool until a slot is freed
