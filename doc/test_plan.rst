@@ -420,12 +420,12 @@ iterations per OK completion.
      - 332
      - 3.07
      - 9.693
-     - HEALTH4
+     - 10.414
    * - ``throughput_health_5``
      - 432
      - 3.10
      - 8.828
-     - HEALTH5
+     - 9.693
 
 Unit testbenches
 ----------------
