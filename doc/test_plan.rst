@@ -363,8 +363,8 @@ Read rate by seed
 The throughput tests run on five seeds each, because the share of frames that
 fail their first decode, and with it the decoder time that a completion takes,
 changes from seed to seed. The rates below were measured with ``dv/top/run.sh
-BUILD ent`` on the tests named. The earlier figures are from the same tests
-before the hard decoder ended frames caught in a two-word cycle (see the
+BUILD ent`` on the tests named, before (RTL of cdc536a) and after (fbc3cfe)
+the hard decoder began to end frames caught in a two-word cycle (see the
 specification, Read throughput). Every test stays above its floor of 3.0
 iterations per OK completion.
 
