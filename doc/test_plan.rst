@@ -200,7 +200,7 @@ unless noted.
    * - ``cpl_backpressure``
      - The completion port is held low until the block stops taking descriptors, then opened in short windows, and every completion arrives exactly once
    * - ``throughput``
-     - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s
+     - Enterprise build only: corrected payload rate for Z = 256, ``kb`` = 140, with the channel latency in the tR range and die noise set so that the frames that complete OK take at least three iterations on average. Prints the rate together with that average, and fails if the average is below 3.0 or the rate below 9 GB/s. Over the same window it also prints, from signals inside the block, each hard decoder's load, decode and unload cycles, what its idle core waits for, its decodes and failed decodes, the converged decodes by iteration count, the failed decodes that repeat a state of their frame, the mean and peak of contexts held, slots held, reads waiting for a slot, reads granted and not issued, reads in the channel, planes waiting for a decoder and W beats queued at the AXI master, and the busy share of the flash data input and of the W channel. It runs on seed 131, and as ``throughput_2`` to ``throughput_5`` on seeds 132, 231, 331 and 431 (`Read rate by seed`_)
    * - ``timeout_window``
      - Reads that end inside the read-timeout window, some with error beats and short planes, complete by either outcome with one or both of the matching log entries
    * - ``log_saturate``
@@ -294,7 +294,7 @@ unless noted.
    * - ``health_disturb``
      - Reads of one block of a clean die with the monitor enabled and a read-disturb threshold of 8, checked at the ports alone so that the test also runs on the gate netlist. Seven reads queued together must make seven senses and no request. Single reads then follow until the senses reach 8, and exactly one request must arrive after the sense that reached the threshold, with the block's die and block, page type 1, READ_DISTURB, a count equal to the block's senses and a score of 0. Four more reads must raise no other request, and ``STAT_REFRESH_RD`` and ``STAT_REFRESH_RET`` must read 1 and 0
    * - ``throughput_health``
-     - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
+     - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. It runs on seed 132, and as ``throughput_health_2`` to ``throughput_health_5`` on seeds 131, 232, 332 and 432 (`Read rate by seed`_)
 
 Stripe rebuild in the model
 ---------------------------
@@ -359,6 +359,76 @@ counters just below their largest value by writing their flops from the
 testbench, which leaves the design unchanged. It also checks that a
 ``STAT_CLEAR`` wins over an increment in the same cycle.
 
+Read rate by seed
+-----------------
+
+The throughput tests run on five seeds each, because the share of frames that
+fail their first decode, and with it the decoder time that a completion takes,
+changes from seed to seed. The rates below were measured with ``dv/top/run.sh
+BUILD ent`` on the tests named, before (RTL of cdc536a) and after (fbc3cfe)
+the hard decoder began to end frames caught in a two-word cycle (see the
+specification, Read throughput). Every test stays above its floor of 3.0
+iterations per OK completion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Iterations per OK completion
+     - GB/s before
+     - GB/s now
+   * - ``throughput``
+     - 131
+     - 3.10
+     - 9.147
+     - 10.177
+   * - ``throughput_2``
+     - 132
+     - 3.10
+     - 8.676
+     - 9.961
+   * - ``throughput_3``
+     - 231
+     - 3.11
+     - 8.479
+     - 9.602
+   * - ``throughput_4``
+     - 331
+     - 3.18
+     - 9.407
+     - 10.187
+   * - ``throughput_5``
+     - 431
+     - 3.02
+     - 8.858
+     - 9.813
+   * - ``throughput_health``
+     - 132
+     - 3.10
+     - 8.596
+     - 9.791
+   * - ``throughput_health_2``
+     - 131
+     - 3.10
+     - 9.162
+     - 10.190
+   * - ``throughput_health_3``
+     - 232
+     - 3.13
+     - 8.705
+     - 9.765
+   * - ``throughput_health_4``
+     - 332
+     - 3.07
+     - 9.693
+     - 10.414
+   * - ``throughput_health_5``
+     - 432
+     - 3.10
+     - 8.828
+     - 9.693
+
 Unit testbenches
 ----------------
 
@@ -388,7 +458,7 @@ a closing line with no failed check and no assertion error in its log.
      - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128, block rows of a single circulant), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. ``reopen`` pulses the invalidate of the profile whose circulant list is being fetched, in each cycle from the first cycle of the list request to past the last beat. The frame must decode with the list it fetched, and the next frame of the same number and generation, on another matrix, must fetch the list again. The two cycles between the dispatch handshake and the list request are left out, because the specification does not say whether they belong to the fetch. ``reopen_end`` puts the invalidate in the cycle after the last beat, in which the copy is made usable, in six rounds. ``single`` decodes ``soft_single_z64``, whose block rows 0, 3 and 5 hold a single circulant, with the generator's cross-check frames and random reads, between frames of ``z32``. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
    * - ``dv/hard_dec`` (256 and 128 lanes)
      - ``clean``, ``correct``, ``mixed``, ``fail``, ``wrong``, ``reload``, ``settings``, ``reset``, ``random``, ``sense``, ``throughput``, ``held``, ``tiny``, and the self-test of the reference ``ks_ref_code_pkg``
-     - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``held`` closes the result port, and in other rounds the payload port, queues ten converging frames and keeps the port closed until no frame has been dispatched for 3,000 cycles. It then expects nothing taken at the closed port, the port still offered, and all ten results and payloads after it opens. Two more rounds hold the result port on frames that never converge at an iteration limit of 2, which free their set at once, so a third frame finishes while two results wait at the port. ``tiny`` decodes errors on the zero codeword of profiles that the testbench builds, of one or two block rows and two to eight block columns with only the first and last column filled, next to frames of ``z32_n8`` and ``z32_n16``. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile
+     - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``held`` closes the result port, and in other rounds the payload port, queues ten converging frames and keeps the port closed until no frame has been dispatched for 3,000 cycles. It then expects nothing taken at the closed port, the port still offered, and all ten results and payloads after it opens. Two more rounds hold the result port on frames that never converge at an iteration limit of 2, which free their set at once, so a third frame finishes while two results wait at the port. ``tiny`` decodes errors on the zero codeword of profiles that the testbench builds, of one or two block rows and two to eight block columns with only the first and last column filled, next to frames of ``z32_n8`` and ``z32_n16``. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile. A frame that the decoder ends early in a two-word cycle (``cycle_stop_c``) is compared with the reference run to its limit, like every other result
    * - ``dv/staging``
      - ``hard``, ``soft``, ``conflict``, ``errors``, ``release``, ``pressure``, ``reset``, ``random``, ``rate``, ``bank_rate``, ``long_plane``, ``release_wait``, and a small pool
      - Strobe counts read back bit for bit after interleaved soft reads with planes of one to nine beats, both kinds of assembler stall reached, wrong-length planes and error beats in any strobe, releases racing read ends, the pool full again after every drain. ``rate`` measures the soft input rate alone and under decoder loads. ``bank_rate`` sends five soft reads in lockstep, one beat of each in turn, so that every strobe beat reads the banks of the write-backs ahead of it, with planes of one, two and three beats of seven strobes and one-beat planes of three strobes. Every write-back is held at most once and stops the beat at the head for at most the one cycle in which it lands, so the specification allows at most one such wait per beat. A read's next beat comes five beats later, after its own write-back has landed, so no beat waits on a pending row. Each shape therefore fails below 0.5 beats per offered cycle, and also on a cycle in which the channel offers no beat and on any read that is not compared in full. ``long_plane`` runs on both pool sizes and sends planes of 256, 257, 258, 400 and 700 beats, past the end of the 8-bit beat counter, in hard reads and in any strobe of soft reads whose planes are 1 to 152 beats long. Each such read must end with a wrong-length status only after its last beat and log its plane length error, while a clean read beside it is read back in full. ``release_wait`` runs on both pool sizes and fills the pool with held reads, so that slot requests wait. It then releases the contexts of two class heads, of a request between two others of its class, and of a head in the cycle in which one or two slots are freed. A withdrawn request must get no grant and no event, also in 2,000 idle cycles at the end with every slot free, the requests behind it must be granted in class order, and a later request of the same context must be granted and read back in full. A release in the cycle of a context's own request acts on the read before it, so that request must stand. It must be granted the one slot that the release frees, or wait on a full pool until a slot is freed
@@ -669,6 +739,10 @@ last column names some of them.
      - Soft decoder
      - The last read of a sub-layer waits while the result of the sub-layer before is not yet taken
      - Soft decoder unit ``held``
+   * - ``ks_hard_dec_core.cycle_stop_c``
+     - Hard decoder
+     - A frame caught in a two-word cycle ends before its iteration limit
+     - Hard decoder unit ``tiny``, ``held``, ``fail``, ``settings``
    * - ``ks_soft_dec.syndrome_pass_c``
      - Soft decoder
      - A syndrome pass ends
@@ -1158,7 +1232,7 @@ with the other constant functions, so it is no longer a gap.
      - The case items of the slot function. Every decode and erase runs them, and the function's first line has about 275,000 hits, so their zero count is taken to be the way Verilator counts a case inside a function. That cause has not been confirmed
    * - ``ks_regs.sv`` line 523
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
-   * - ``ks_hard_dec_core.sv`` line 557, ``cond_then``
+   * - ``ks_hard_dec_core.sv`` line 614, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
    * - ``ks_enc_intake.sv`` lines 127 and 128, enterprise build only
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
