@@ -77,7 +77,9 @@ was not run or not met is in the known-issues list at the end.
   ports, and a soft-bit assembler that counts three or seven strobes into two
   or three bit-planes as the beats arrive.
 - Gradient-descent bit-flipping hard decoders with two frame sets each, so load
-  and unload overlap decoding.
+  and unload overlap decoding. A frame whose flips repeat those of the
+  iteration before ends at once with the result that its iteration limit
+  gives.
 - A layered normalized min-sum soft decoder with 6-bit messages, a 10-bit APP
   that takes the channel values times four, compressed check storage,
   sub-circulant passes when Z exceeds the lanes, an APP hazard scoreboard and
@@ -174,14 +176,14 @@ targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | 9.147 GB/s at 3.10 iterations, on c0a853e (9.36 GB/s on 0c73486) | `make test` (top-level `throughput`, which fails below 9 GB/s or 3.0 iterations) |
+| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | at least 9.602 GB/s over five seeds (seed 231, at 3.11 iterations; 10.177 GB/s on seed 131), on fbc3cfe, each seed's figure in `doc/test_plan.rst` | `make test` (top-level `throughput` and `throughput_2` to `throughput_5`, which fail below 9 GB/s or 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d and again on 3e1be89 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | 8.596 GB/s on its seed 132, on c0a853e (see known issues for hand runs on other seeds) | `make test` (top-level `throughput_health`, known failing) |
+| Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.83% of lines, 99.86% of branches; client 99.87%, 99.86%; 108 named cover points hit, on c0a853e | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 17 of 17 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, and the health table's cover run reached its 13 covers, on c0a853e | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 39 rows: 37 killed (four by the cycle watchdog), m24 and m38 waived, on c0a853e | `make mutants` |
@@ -206,7 +208,7 @@ parasitics:
 
 | Unit (enterprise) | Cells | Macros | Worst slack | Make target | Taken on |
 |---|---|---|---|---|---|
-| Hard decoder | 327,928 | 44 | +1,187.2 ps | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 |
+| Hard decoder, with the early end of two-word cycles | 329,486 | 52 | +1,149.2 ps | `make syn-hard-dec` | fbc3cfe |
 | Soft decoder | 316,249 | 215 | +816.2 ps | `make syn-ent` (its `soft_dec` row, as in `make syn-soft-dec`) | e0413a1 |
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
@@ -219,8 +221,8 @@ parasitics:
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the health registers | 34,430 | 0 | +933.5 ps | `make syn-regs` | 0edb200 |
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
-| Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,589 | 136 | +511.9 ps | `make syn-enterprise-bb` | 0edb200 |
-| Enterprise build whole, version 1.1 (without the monitor), unit netlists linked into the top | 1,942,442 | 699 | +424.8 ps | `make syn-ent-link`, top of 58e5cf4, units of `make syn-ent` on e0413a1 | 58e5cf4 |
+| Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,611 | 136 | +536.7 ps | `make syn-ent` (its `enterprise_bb` row) | afb66e0 |
+| Enterprise build whole, version 1.2 with the monitor, unit netlists linked into the top | 1,980,843 | 731 | +536.7 ps | `make syn-ent` (units and link in one run) | afb66e0 |
 | Client build whole, version 1.1 (without the monitor) | 816,215 | 306 | +402.7 ps | `make syn-client` | 58e5cf4 |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
@@ -235,9 +237,19 @@ of its circulant list copy. On 58e5cf4 the top with black boxes was
 synthesized again and linked with those unit netlists, whose RTL 58e5cf4
 does not change. The linked enterprise run times every path between the top
 with the encoder, the three hard decoders, the soft decoder, staging and
-recovery in one OpenSTA run. Its worst path is the profile list address in
-the top (+424.8 ps), and none of its ten worst start and end pairs crosses a
-unit boundary. Details are in `syn/README.md`.
+recovery in one OpenSTA run. On 58e5cf4 its worst path was the profile list
+address in the top (+424.8 ps), and none of its ten worst start and end
+pairs crossed a unit boundary. Details are in `syn/README.md`.
+
+On afb66e0, the RTL of version 1.2 with the shared banked line memory,
+`make syn-ent` synthesized the hard decoder, soft decoder, staging,
+recovery and the enterprise top with the monitor again and linked them.
+The four units came out as on e0413a1. The linked run's worst path is
+again the profile list address into its macro in the top (+536.7 ps), the
+next runs inside recovery (+773.6 ps), and none of its ten worst paths
+crosses a unit boundary. The hard decoder's early end of two-word cycles
+(fbc3cfe) came after this run, so the linked build holds the hard decoder
+before it, and that decoder is timed alone in its own row.
 
 For version 1.2 the monitor, the tracker, recovery, post-decode, the
 registers and the enterprise top with black boxes were synthesized again on
@@ -307,17 +319,6 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The top-level `throughput_health` test fails and is listed in
-  `dv/top/known_failing.txt`. On its seed 132 it measures 8.596 GB/s with
-  the monitor enabled and the refresh port held low, below the 9 GB/s target.
-  The plain `throughput` test measures 9.147 GB/s on its own seed 131 in
-  `make test`. Hand runs of the top-level testbench with another `+seed`
-  gave 8.676 GB/s for `throughput` on seed 132 with the monitor disabled,
-  9.162 GB/s for `throughput_health` on seed 131, and 9.117 GB/s for
-  `throughput` on seed 131 before the monitor was added (d378a2a). So the
-  monitor costs the read path nothing measurable, but the read path meets
-  the target on one seed and misses it on the other, and its margin on seed
-  131 is smaller than the 9.36 GB/s measured on 0c73486.
 - A stripe member's decode event is not seen at the ports, so the top-level
   model takes it from the wires between recovery and the monitor
   (`health_mdec_*`) in RTL runs. A gate-level build has no such wires, so
@@ -450,10 +451,15 @@ found by a probe or a review, with its reason.
   after five completions, which some seeds never reach (enterprise seeds 3001,
   3014 and 3015), so it stops at its watchdog with every job complete. These
   tests hold on their fixed seeds.
-- The hard throughput margin is small. On d137a4c, a run of the top-level
-  `throughput` test with the die noise raised above its 5.28 DAC steps, so
-  that frames averaged 3.22 iterations, measured 8.98 GB/s. The raised noise
-  value was not recorded.
+- The hard decoders set the read rate, and they decode in about 97% of the
+  cycles of the `throughput` window, so its margin over 9 GB/s depends on
+  how many first decodes of a seed fail at the iteration limit (9.602 to
+  10.414 GB/s over the ten throughput runs). A failed decode caught in a
+  cycle of two words ends early with the result of its limit. A failing
+  frame that cycles over more than two iterations still runs to the limit,
+  although the tests saw none. Before that change, on seeds 131 and 132,
+  about 5% of first decodes failed at the limit and took about a fifth of
+  the decoder cycles, and the rate ranged from 8.479 to 9.693 GB/s.
 - The soft decoder's accuracy depends on N, and the figures hold at N = 11,
   the reset value of `SOFT_CTRL`. No full run was made at another N. Against
   the float model at N = 12 (105, 431 and 1,052 errors), the RTL's counts at
