@@ -461,7 +461,8 @@ sets of entries: soft index 0 to 3 for three strobes and 0 to 7 for seven
 strobes. It is written and read through ``LLR_ADDR`` and ``LLR_DATA``. The
 soft decoder reads the eight entries of one (profile, page type, bucket, strobe
 count) in a single access, as described under `Profile and LLR tables
-(ks_profile)`_. Reset clears every entry to 0.
+(ks_profile)`_. The LLR adaptation unit writes the sets of the profiles that you
+select (see `LLR adaptation`_). Reset clears every entry to 0.
 
 Register map
 ------------
@@ -492,7 +493,7 @@ that is not a multiple of four is unmapped.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010002
+     - 0x00010003
      - Major version in bits 31:16, minor in 15:0
    * - 0x008
      - ``CAP0``
@@ -508,7 +509,7 @@ that is not a multiple of four is unmapped.
      - ``CAP2``
      - RO
      - build
-     - 8:0 ``NUM_DIES``, 20:16 profiles (16), 24 ``PROGRAM``: the program path is present (1), 25 ``HEALTH``: the media health monitor is present (1)
+     - 8:0 ``NUM_DIES``, 20:16 profiles (16), 24 ``PROGRAM``: the program path is present (1), 25 ``HEALTH``: the media health monitor is present (1), 26 ``ADAPT``: the LLR adaptation unit is present (1)
    * - 0x014
      - ``CONTROL``
      - RW
@@ -664,6 +665,11 @@ that is not a multiple of four is unmapped.
      - RW
      - 0
      - Entry e of page type p at 0x100 + 4 x (8p + e): offset i, signed, in bits 8i + 7 to 8i
+   * - 0x180 to 0x1A4
+     - ``ADAPT_*``
+     - 
+     - 
+     - LLR adaptation, see `Adaptation registers`_
    * - 0x200
      - ``ERRLOG_DATA``
      - RO, pop
@@ -694,7 +700,10 @@ they take a few more wait states. Two cases take longer, because the profile
 unit clears a table first. The first ``LLR_DATA`` access after reset waits for
 the LLR table to be cleared, up to 520 cycles. The first ``PROF_ENTRY`` after an
 OPEN waits for the profile's column map to be cleared, up to ``nb`` + 4 cycles.
-The APB bus is held meanwhile.
+The APB bus is held meanwhile. ``ADAPT_BIN_ADDR`` and ``ADAPT_BIN_DATA``
+accesses are completed by the adaptation unit, and an ``ADAPT_BIN_DATA`` read
+waits while the unit's bins are busy (see `Adaptation timing`_). An
+``LLR_DATA`` access can also wait for one adapted set write, up to four cycles.
 
 Statistics
 ~~~~~~~~~~
@@ -757,6 +766,15 @@ name no counter, such as 0x318, 0x33C or 0x37C, are unmapped.
    * - 0x38C
      - ``STAT_ERASES``
      - Accepted ``HEALTH_ERASE`` writes, in the cycle before ``pready_o`` is high
+   * - 0x390
+     - ``STAT_ADAPT_FRAMES``
+     - Frames added to the adaptation bins, at the bin write
+   * - 0x394
+     - ``STAT_ADAPT_DROPPED``
+     - Counted frames dropped (see `Verdicts`_), a sum counter of up to five a cycle
+   * - 0x398
+     - ``STAT_ADAPT_UPDATES``
+     - Adaptation updates, when each starts
    * - 0x3F0
      - ``STAT_CLEAR``
      - Write only, reads 0
@@ -1506,6 +1524,338 @@ Where health events meet
    * - A raised request and the walk in one cycle
      - The raised request is queued first; the walk uses only cycles in which no event reaches the table
 
+LLR adaptation
+--------------
+
+The LLR adaptation unit (``ks_adapt``) tunes the LLR table to the media while
+the block runs. It counts, for every soft-decoded host frame that converged and
+whose payload was written with a matching CRC, how many payload bits of each
+soft index were decoded as 0 and as 1. It keeps those counts per channel key,
+and once a key has gathered enough bits it computes new channel values and
+writes them into the LLR sets of the profiles that you select. It never changes
+a decode in flight, and an adapted entry applies, like an ``LLR_DATA`` write,
+from the next frame that fetches its set. The unit is present in both builds
+(``CAP2.ADAPT``) and is disabled after reset.
+
+To use it, give each profile a media group in ``ADAPT_GROUPS``, set the bits of
+the profiles to adapt in ``ADAPT_MASK``, choose the window, minimum count and
+gain, and write ``ADAPT_CTRL`` with ``ENABLE`` set once ``ADAPT_STATUS.SWEEP``
+reads 0. Before you load a profile's LLR set yourself, clear its mask bit, so
+that no later update overwrites your values. The rules of this section are
+exact unless they say that an order is free.
+
+Channel keys
+~~~~~~~~~~~~
+
+A key is 7 bits, {group, page type, bucket, seven}, with the media group in
+bits 6:5, the page type in bits 4:3, the retention bucket in bits 2:1 and bit 0
+set for seven strobes. There are 128 keys. The group of a frame is the
+``ADAPT_GROUPS`` field of its profile, so profiles used on different media
+never pool their counts. The code profile itself is not part of the key. An
+update of a key is written to LLR table key {profile, page type, bucket,
+seven} of each profile of the key's group.
+
+Counted frames
+~~~~~~~~~~~~~~
+
+A soft frame is counted when, at its dispatch to the soft decoder, all of
+these hold: its context is a host context (below ``HOST_CTX``),
+``ADAPT_CTRL.ENABLE`` is set, the ``ADAPT_MASK`` bit of its profile is set,
+``ADAPT_STATUS.SWEEP`` is clear and no clear pulse comes in that cycle. Its key is formed then, from the group of its
+profile as it stands in that cycle. Stripe members' frames are never counted,
+because their payloads go to stripe rebuild, and a rebuilt payload is not
+decoded. Later writes of the mask or the groups do not change a frame already
+dispatched.
+
+A frame is identified by its context. The soft decoder holds one frame at a
+time, and the recovery sequencer dispatches the next decode of a context only
+after it has taken the verdict of the context's last payload, so no context has
+two frames between dispatch and verdict. The read sequence number is therefore
+not needed, and the post-decode check does not carry it.
+
+As a counted frame loads, every staging row that the soft decoder reads is kept
+in the index buffer, so that soft index i of codeword bit n is the value of its
+two (S = 3) or three (S = 7) bit-planes, with bit 2 of the index 0 for S = 3.
+When the frame converges, its payload is counted as it leaves the soft
+decoder. For payload beat b and bit j, with 256b + j < K, the bit has soft index
+i of codeword bit 256b + j, and it adds one to the frame's h_i, and also to its
+n1_i when the decoded bit is 1. K is 8 times the beat's ``bytes`` field, so the
+padding bits of the last beat are never counted. A frame holds 16 counts
+of 16 bits.
+
+A counted frame takes one of four queue entries at its first payload beat and
+keeps it until its own verdict. The soft decoder starts the payload of a
+counted frame only while an entry is free, so a counted frame is never
+skipped. A frame that is not counted never waits. This cannot deadlock,
+because a verdict needs only the AXI write path.
+
+Verdicts
+~~~~~~~~
+
+Every converged host frame gets exactly one verdict from the post-decode check,
+after the last write response of its payload. A verdict passes when the CRC
+matched and every write response was OKAY. Verdicts are paired with queue
+entries by context, never by order. A verdict whose context has no entry is
+ignored: those of hard-decoded payloads, member payloads, rebuilt payloads and
+frames that were not counted, or were dropped before their first payload beat.
+
+A passed verdict of an entry that was not dropped adds the frame's counts to
+its key's bins. Frames are added one at a time, in the order of their
+verdicts. Any other verdict frees its entry.
+
+A counted frame is dropped, and counted once in ``STAT_ADAPT_DROPPED``, in the
+first of these cases that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Dropped in the cycle of
+   * - The soft decoder reports the frame not converged
+     - Its result handshake
+   * - A clear, or a disable, while the frame has not been added
+     - The clear pulse, or the cycle in which ``ENABLE`` falls
+   * - Its verdict fails (CRC mismatch or a write response error)
+     - Its verdict
+
+A dropped frame that holds an entry keeps it, marked dropped, until its own
+verdict arrives, so a later frame is never paired with an earlier frame's
+verdict. A frame whose verdict has already come is freed at the clear or
+disable. A frame dropped before its first payload beat takes no entry and no
+longer waits for one.
+
+Bins
+~~~~
+
+Each key holds, for each soft index i (0 to 7), h_i, the counted bits of index
+i, and n1_i, those decoded as 1. Both are 24 bits and saturate at 0xFFFFFF. For
+three strobes only indices 0 to 3 ever count. An add saturates each count
+separately. Reset and a clear set every count of every key to 0.
+
+Update rule
+~~~~~~~~~~~
+
+After a frame is added, the unit forms the key's total T, the sum of its eight
+h_i, and when T is at least 2^W (W = ``ADAPT_WINDOW`` as it stands in that
+cycle) the key is updated. The rule below is exact, and every quantity is an
+integer.
+
+* lg(x) = 16e + f for x >= 1, where e is the position of the leading one of x
+  and f is the four bits below it, bits e - 1 to e - 4, with bits below bit 0
+  taken as 0 when e < 4. lg(1) = 0, lg(2) = 16, lg(3) = 24 and
+  lg(2^24) = 384.
+* n0_i = h_i - n1_i. N0 is the sum of n0_i and N1 the sum of n1_i over the
+  key's eight indices, formed without overflow (27 bits).
+* d_i = lg(n0_i + 1) - lg(n1_i + 1) - lg(N0 + 1) + lg(N1 + 1). Because
+  n0_i <= N0 and n1_i <= N1, -431 <= d_i <= 431, which fits 10 bits.
+* p_i = d_i x G with G = ``ADAPT_GAIN`` (8 bits, unsigned, four fractional
+  bits), at most 109,905 in magnitude (18 bits signed).
+* r_i = (p_i + 128) >>> 8, an arithmetic shift, so r_i is p_i / 256 rounded
+  to the nearest integer with halves rounded up (-384 gives -1, -385 gives -2,
+  128 gives 1).
+* v_i = min(15, max(-15, r_i)).
+
+A positive channel value favours 0, so an index seen mostly with decoded zeros
+gets a positive value. The class totals N0 and N1 remove the data's own balance
+of ones and zeros. The clip is symmetric, so a saturated value never favours a
+one, and it never reaches +16, which a 5-bit entry cannot hold.
+
+Index i is written when h_i is at least ``ADAPT_MIN``, and otherwise keeps its
+table value. Indices 4 to 7 of a three-strobe key are never written. The
+update writes v_i to the written indices of the set of every profile whose
+``ADAPT_GROUPS`` field equals the key's group, in ascending profile order, and
+the profile unit drops the write of a profile whose ``ADAPT_MASK`` bit is clear
+in the cycle in which it takes that write. A profile whose mask bit is clear is
+therefore never written after the write that cleared the bit has completed,
+and an ``LLR_DATA`` write of its entries made after that stands.
+
+Then the key's counts decay. With ``ADAPT_CTRL.DECAY`` clear each h_i and n1_i
+is halved (shifted right by one, so n1_i <= h_i still holds), and with
+``DECAY`` set all of them are cleared. ``GROUPS``, ``MIN`` and ``GAIN`` are
+taken when the update starts, ``DECAY`` when the counts decay, and the mask at
+each set write. The unit serves one key at a time, and a frame whose verdict
+comes during an update waits in its queue entry.
+
+An update starts only when ``ENABLE`` is set in the cycle of its comparison and
+no clear is pending or sweeping. Every update is counted in
+``STAT_ADAPT_UPDATES``, also when no profile is in its group, and its key is
+shown in ``ADAPT_STATUS.LAST_KEY``.
+
+Adaptation registers
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x180
+     - ``ADAPT_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``; 1 ``CLEAR``, write 1 to clear every bin, reads 0; 2 ``DECAY``, 0 halve the counts of an updated key, 1 clear them. A write with ``CLEAR`` set also writes ``ENABLE`` and ``DECAY``
+   * - 0x184
+     - ``ADAPT_STATUS``
+     - RO
+     - 0x00000001
+     - 0 ``SWEEP``, a clear is pending or the bins are being swept; 1 ``UPDATE``, an update is running; 10:8 ``QUEUE``, queue entries held (0 to 4); 22:16 ``LAST_KEY``, key of the last update since reset
+   * - 0x188
+     - ``ADAPT_MASK``
+     - RW
+     - 0
+     - 15:0 profile p's frames are counted and its sets written while bit p is set
+   * - 0x18C
+     - ``ADAPT_GROUPS``
+     - RW
+     - 0
+     - Media group of profile p in bits 2p + 1 to 2p
+   * - 0x190
+     - ``ADAPT_WINDOW``
+     - RW
+     - 0x00000010
+     - 4:0 W, an update is due when a key holds at least 2^W counted bits, 12 to 22. Other values are refused with PSLVERR and ``ErrApbValue``
+   * - 0x194
+     - ``ADAPT_MIN``
+     - RW
+     - 0x00000100
+     - 19:0 minimum count: an index with fewer counted bits keeps its table value
+   * - 0x198
+     - ``ADAPT_GAIN``
+     - RW
+     - 0x00000020
+     - 7:0 gain G, unsigned with four fractional bits (0x10 is 1.0)
+   * - 0x1A0
+     - ``ADAPT_BIN_ADDR``
+     - RW
+     - 0
+     - 10:0 bin address {key, soft index, count}: 10:4 key, 3:1 soft index, 0 count (0 h_i, 1 n1_i)
+   * - 0x1A4
+     - ``ADAPT_BIN_DATA``
+     - RO
+     - 0
+     - 23:0 the count at ``ADAPT_BIN_ADDR``. A read advances ``ADAPT_BIN_ADDR`` by one, wrapping from 2,047 to 0
+
+Sixteen reads of ``ADAPT_BIN_DATA`` from address 16k return key k's h_0,
+n1_0, h_1, n1_1 and so on to n1_7. A read returns the count as it stands after
+every add, decay and sweep write that the unit made before it served the read,
+and it is served only while the bins are free of them (see `Adaptation
+timing`_). Writes of the other registers may come at any time, and each value
+is used as the rules above state. ``ADAPT_STATUS`` reads the status as it stands
+when the read is decoded.
+
+Adaptation timing
+~~~~~~~~~~~~~~~~~
+
+Inside the block the frame's verdict is the handshake between the post-decode
+check and the recovery sequencer, in cycle v. When the bins are free, that is
+no add, update, sweep or bin read holds them and no earlier frame waits, the
+frame's add follows this timeline, which the reference model may use exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - v + 1
+     - The key's line is read
+   * - v + 3
+     - The bin write: the line with the frame added is written, and the frame is counted in ``STAT_ADAPT_FRAMES``
+   * - v + 4
+     - T is compared with 2^W. When an update is due it starts in this cycle: ``GROUPS``, ``MIN`` and ``GAIN`` are taken, and ``UPDATE`` and ``LAST_KEY`` read the update from v + 5. Otherwise the bins are free from v + 5
+   * - v + 17
+     - The set write of the first profile of the group is offered to the profile unit
+   * - v + 17 + 4k
+     - Uncontended, the profile unit takes set write k (k = 0 for the first profile of the group) in this cycle, writes its entries in cycle v + 20 + 4k, and a set read whose handshake comes in v + 21 + 4k or later returns the new set
+   * - One cycle after the last set write is taken
+     - The decay write of the key's line; at v + 17 when the group has no profile. The bins are free from the next cycle
+
+A bin read that is waiting is served before an add that could start in the
+same cycle, which can delay the add by one cycle. At the profile unit a set
+write waits for an ``LLR_DATA`` access that reached the table before it or in
+the same cycle, and for a set read, so set write k is taken in v + 17 + 4k to
+v + 18 + 8k, and its entries are written within seven cycles after it is
+taken. An update whose group holds all 16 profiles has thus written its last
+set by v + 145 when the bins were free at v. A frame whose verdict comes while the
+bins are busy waits for the work ahead of it: at most an update in progress
+and three earlier frames, each of which can start an update.
+
+At the ports, the verdict of a frame T comes after the write response
+handshake that completes T's payload (in cycle b_T) and before the completion
+handshake of T's job (in cycle c_T). So every set write of an update that T's
+add starts is written into the table after b_T and no later than c_T + 800. A
+soft frame F of the same (profile, page type, bucket, seven) fetches its set
+after the handshake of its soft read request (r_F) and before the first AXI W
+beat of its payload, or before its job's completion handshake when no payload
+beat of the job follows (e_F). When [r_F, e_F] and [b_T, c_T + 800] overlap, F
+may have decoded with either set, and the reference model must accept the
+outcome of either. Directed tests that need one exact result keep their soft
+frames out of that window, for example by reading ``ADAPT_STATUS`` until
+``UPDATE`` and ``QUEUE`` read 0 before the next soft read.
+
+Clear, disable and reset
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ``ADAPT_CTRL`` write with ``CLEAR`` set pulses the clear in the cycle in
+which ``pready_o`` is high for the write, unless ``SWEEP`` is set, in which
+case the clear is ignored. ``SWEEP`` reads 1 from the next cycle. In the cycle
+of the pulse every frame that has not been added is dropped (see `Verdicts`_),
+and an add already past its line read completes its bin write but starts no
+update. An update in progress finishes its set writes and its decay write.
+Then the sweep writes lines 0 to 127 with zeros, one line a cycle, from the
+cycle after the bins become free (the cycle after the pulse when they are
+free), and ``SWEEP`` reads 0 from the cycle after line 127 is written. Frames
+dispatched while ``SWEEP`` is set are not counted.
+
+A disable is the cycle in which ``ADAPT_CTRL.ENABLE`` falls, the cycle in which
+``pready_o`` is high for the write that clears it. It drops the frames that
+have not been added, as a clear does, and keeps the bins. An add already past
+its line read completes, and an update in progress finishes, but no update
+starts while ``ENABLE`` is clear.
+
+The unit leaves reset with the block, two cycles after ``rst_ni`` rises, and
+sweeps its bins at once, line k in the k-th cycle after it leaves reset
+(counting from 0), so ``ADAPT_STATUS`` reads 0x00000001 until ``SWEEP`` falls
+128 cycles after the unit leaves reset. A reset in mid-update leaves nothing
+of it, because it also clears the LLR table and every queue entry. The
+adaptation settings are in the register file and take their reset values, and
+a register access in the first cycle after reset is answered with its usual
+wait states, except that an ``ADAPT_BIN_DATA`` read waits with ``pready_o`` low
+until the sweep has ended.
+
+Where adaptation requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - An ``LLR_DATA`` write and a set write of the same entry
+     - Applied in the order they reach the LLR table, the register write first in the same cycle. A register access reaches the table two cycles after the first cycle of its APB access phase (``psel_i`` and ``penable_i`` high), and a set write when the profile unit takes it. Uncontended, an ``LLR_DATA`` write whose ``pready_o`` is high in cycle p is written in cycle p - 3
+   * - An ``LLR_DATA`` read of an entry that a set write is writing
+     - Returns the value before or after the set write, by the order above
+   * - A set read and a set write of the same set
+     - The set read returns the whole old set or the whole new set, never a mix: the new one when its handshake comes after the set write's entries are written
+   * - A clear of a mask bit and an update that reaches that profile
+     - The write is dropped when the bit is clear in the cycle the profile unit takes it
+   * - A soft frame of a key whose update is running
+     - Decodes with the old or the new set, see `Adaptation timing`_: the order is free in the window
+   * - Two verdicts of queued frames while an update runs
+     - Both wait in their entries and are added in verdict order after the update
+   * - A verdict and a clear in the same cycle
+     - The clear is applied first, so the frame is dropped and counted once
+   * - A verdict whose context has no entry
+     - Ignored
+   * - A lowered ``ADAPT_WINDOW`` while a key holds more than the new 2^W bits
+     - The key is updated after its next add, because the window is compared at each add
+   * - An ``ADAPT_BIN_DATA`` read during an update or a sweep
+     - Waits with ``pready_o`` low until the bins are free, then returns the counts after the update or sweep
+   * - A write of ``CLEAR`` while ``SWEEP`` is set
+     - The clear is ignored; the written ``ENABLE`` and ``DECAY`` apply
+
 Where requests meet
 -------------------
 
@@ -1542,6 +1892,8 @@ Where requests meet
      - Round-robin per payload; a payload is never interleaved with another
    * - Completions from finished jobs and rejected descriptors
      - Round-robin between the two sources
+   * - ``LLR_DATA`` accesses, adapted set writes and the soft decoder's set reads at the LLR table
+     - See `Where adaptation requests meet`_
 
 Units
 -----
@@ -1641,6 +1993,31 @@ no earlier than the cycle before the profile unit answers that write on its
 register port (``reg_rsp_valid_o``), and the old value when it comes earlier.
 A set read requested after ``pready_o`` of the write therefore sees the new
 value.
+
+The set write port takes whole LLR sets from the adaptation unit. An
+``llr_write_t`` names the LLR key (profile, page type, bucket, strobe count),
+carries eight values and an entry mask, and writes the values whose mask bit is
+set. ``llr_wr_ready_o`` is driven from a flop. It is low while the table is
+cleared after reset, and otherwise high while no set write is held. A write
+taken in cycle w while bit ``profile`` of ``llr_wr_allow_i`` is clear is
+dropped, and it still holds the port as a write would. The unit asserts that
+every value under a set mask bit is within -15 to +15.
+
+One port of the table serves set reads, register accesses and set writes.
+A set read takes the port in the cycle of its handshake, ahead of everything
+else, so its answer keeps its fixed latency. An ``LLR_DATA`` access and a set
+write each read the word, merge the new value in and write it back, and they
+never interleave: the one that reached the table first is served first, the
+register access first when both arrive in the same cycle. A register access
+arrives in the cycle it is forwarded, and a set write in the cycle after its
+handshake. Without other traffic a set write taken in cycle w reads the word in
+w + 1 and writes it in w + 3, ``llr_wr_ready_o`` is high again from w + 4, and
+a set read whose handshake comes in w + 4 or later returns the new set. A set
+read never returns part of a write, because each write is one word.
+``llr_req_ready_o`` is also low for one cycle after each set read that finds a
+set write waiting for the port, so that a set write never waits for more than
+one set read and one register access before its word is written, and its
+entries are written within seven cycles of its handshake.
 
 Staging (``ks_staging``)
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1909,6 +2286,19 @@ leave on these ports, each driven from flops:
    * - ``erase_valid_o``, ``erase_ready_i``, ``erase_o``
      - ``health_erase_t``
      - One transfer per accepted ``HEALTH_ERASE`` write, held until the tracker and the monitor both take it. ``pready_o`` is high in the cycle after the transfer
+   * - ``adapt_cfg_o``
+     - ``adapt_cfg_t``
+     - ``ADAPT_CTRL.ENABLE`` and ``DECAY``, ``ADAPT_MASK``, ``ADAPT_GROUPS``, ``ADAPT_WINDOW``, ``ADAPT_MIN``, ``ADAPT_GAIN``
+   * - ``adapt_clear_o``
+     - pulse
+     - As ``trk_clear_o``, for each ``ADAPT_CTRL`` write with ``CLEAR`` set, and low while ``adapt_status_i.sweep_busy`` is set in that cycle
+   * - ``adapt_req_valid_o``, ``adapt_req_o``
+     - ``reg_req_t``
+     - ``ADAPT_BIN_ADDR`` and ``ADAPT_BIN_DATA`` accesses, forwarded to the adaptation unit as the profile window is forwarded to the profile unit, a one-cycle pulse in the cycle after the access is decoded. ``pready_o`` is high in the cycle after ``adapt_rsp_valid_i``
+
+``ADAPT_STATUS`` reads ``adapt_status_i``, and ``stat_i.adapt`` adds its
+``added`` and ``update`` bits and its ``dropped`` count to the three adaptation
+counters.
 
 A new setting appears on its port in the cycle in which ``pready_o`` is high
 for the write. ``TRACKER_STATUS.BUSY`` reads ``trk_busy_i`` as it stands when
@@ -1986,6 +2376,15 @@ when the frame converged, streams the payload as ``payload_beat_t`` beats in
 the hard decoders' format. The handshake of a frame's result always completes
 before the first beat of its payload is offered. Settings (``SOFT_CTRL``) are
 taken when a frame starts.
+
+The payload credit ``pay_credit_i`` comes from a flop of the adaptation unit,
+which keeps it high while the decoder's frame is not counted. After the result
+handshake of a converged frame, the decoder starts the payload in the first
+cycle, from the handshake cycle on, in which ``pay_credit_i`` is high, and it
+does not look at the credit again until the next frame's result. The credit
+therefore delays only the first beat of a payload and never holds a payload
+mid-frame, which the decoder asserts. With the credit held high the decoder
+behaves as without it, and the unit testbench ties it high.
 
 The decoding rule below is exact. All values are two's complement integers.
 
@@ -2539,3 +2938,293 @@ request of that op in cycle c + 8. The table has no ready: it takes one op
 every cycle whatever the sets, by forwarding each set that an earlier op is
 still updating. Its sets live in ``ks_ram_1r1w`` with one read and one write
 a cycle. The pending walk and the sweep use the cycles in which no op arrives.
+
+LLR adaptation (``ks_adapt``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptation unit is built from ``ks_adapt_frame`` (frame tracking, the index
+buffer and the payload credit), ``ks_adapt_count`` (the population counts),
+``ks_adapt_queue`` (the four frames awaiting their verdicts),
+``ks_adapt_bins`` (the bins, adds, decay writes, the sweep and the bin read
+window) and ``ks_adapt_update`` (the update arithmetic and the set writes).
+``ks_adapt`` holds the clear and disable logic and the status. Its parameters
+are ``HOST_CTX`` and ``MAX_Z``. Cycle numbers below count from the tap
+handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
+
+.. list-table:: ``ks_adapt``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``cfg_i``
+     - in
+     - ``adapt_cfg_t``
+     - Settings of the adaptation registers, from flops of the register file
+   * - ``clear_i``
+     - in
+     - pulse
+     - The clear, in the cycle in which ``pready_o`` is high for the write, never while ``status_o.sweep_busy`` is set
+   * - ``status_o``
+     - out
+     - ``adapt_status_t``
+     - ``SWEEP``, ``UPDATE``, ``QUEUE`` and ``LAST_KEY``, from flops
+   * - ``stat_o``
+     - out
+     - ``adapt_stat_t``
+     - Frames added (at the bin write), frames dropped (0 to 5 in a cycle) and updates started, in the cycle they happen
+   * - ``reg_req_valid_i``, ``reg_req_i``
+     - in
+     - ``reg_req_t``
+     - ``ADAPT_BIN_ADDR`` and ``ADAPT_BIN_DATA`` accesses, one at a time, a one-cycle pulse each
+   * - ``reg_rsp_valid_o``, ``reg_rsp_o``
+     - out
+     - ``reg_rsp_t``
+     - One pulse per access. ``ADAPT_BIN_ADDR`` is answered two cycles after the request and ``ADAPT_BIN_DATA`` two cycles after the unit serves the read
+   * - ``disp_valid_i``, ``disp_i``
+     - in
+     - ``adapt_disp_t``
+     - Tap of the soft decoder's dispatch handshake
+   * - ``res_valid_i``, ``res_converged_i``
+     - in
+     - 1, 1
+     - Tap of the soft decoder's result handshake and its ``converged`` bit
+   * - ``row_valid_i``, ``row_i``
+     - in
+     - ``adapt_row_t``
+     - Tap of the soft decoder's staging read request handshake, its ``plane`` and ``beat``
+   * - ``row_data_valid_i``, ``row_data_i``
+     - in
+     - ``beat_t``
+     - Tap of the staging read data returned to the soft decoder, in request order, at most eight requests outstanding
+   * - ``pay_valid_i``, ``pay_i``
+     - in
+     - ``payload_beat_t``
+     - Tap of the soft decoder's payload beat handshake
+   * - ``verd_valid_i``, ``verd_i``
+     - in
+     - ``adapt_verdict_t``
+     - Tap of the verdict handshake from the post-decode check to the recovery sequencer, ``pass`` = ``crc_ok`` and ``write_ok``
+   * - ``credit_o``
+     - out
+     - 1
+     - Payload credit to the soft decoder, a flop: high when the decoder's current frame is not counted or a queue entry is free
+   * - ``wr_valid_o``, ``wr_ready_i``, ``wr_o``
+     - out
+     - ``llr_write_t``
+     - Set writes to the profile unit, one per profile of the updated key's group in ascending order, ``key.profile`` the profile and ``mask`` the written indices
+
+The unit never stalls a tap, and a tap carries at most one transfer a cycle.
+It asserts that the index buffer is never written while it is read, that a
+frame opens a queue entry only when one is free, that a frame's counts are
+complete before its verdict is matched, that no two entries hold the same
+context, that no add reaches the bins while the sweep runs, and that every
+value in a set write is within -15 to +15.
+
+.. list-table:: ``ks_adapt_frame``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``enable_i``, ``mask_i``, ``group_i``
+     - in
+     - 1, 16, 16 x ``media_group_t``
+     - From ``cfg_i``, looked at in the dispatch cycle
+   * - ``sweep_i``, ``flush_i``
+     - in
+     - 1, pulse
+     - ``SWEEP`` status, and the clear or disable cycle. A frame dispatched while ``sweep_i`` or ``flush_i`` is high is not counted, and ``flush_i`` drops the current frame when it has no entry yet
+   * - ``disp_*``, ``res_*``, ``row_*``, ``row_data_*``, ``pay_*``
+     - in
+     -
+     - The taps of ``ks_adapt``
+   * - ``room_i``
+     - in
+     - 1
+     - From ``ks_adapt_queue``: a queue entry is free
+   * - ``credit_o``
+     - out
+     - 1
+     - The payload credit, registered from ``room_i`` and the current frame's counted bit
+   * - ``open_valid_o``, ``open_tag_o``, ``open_key_o``
+     - out
+     - 1, ``adapt_tag_t``, ``adapt_key_t``
+     - In cycle t + 1 for the first payload beat handshake in t of a frame that is still counted
+   * - ``beat_valid_o``, ``beat_last_o``, ``beat_data_o``, ``beat_index_o``, ``beat_bits_o``
+     - out
+     - 1, 1, ``beat_t``, ``beat_t [2:0]``, 9 bits
+     - In cycle t + 1 for each payload beat handshake in t of a counted frame: the decoded bits, bit-planes 0 to 2 of the beat's soft indices read from the index buffer (plane 2 zero for S = 3), and the number of payload bits in the beat, min(256, K - 256b)
+   * - ``drop_o``
+     - out
+     - 1
+     - A counted frame without an entry is dropped: at its result handshake when not converged, or at ``flush_i``
+
+The index buffer holds one frame: three single-port RAMs (``ks_ram_sp``), one
+per bit-plane, of ceil(152 x ``MAX_Z`` / 256) rows of 256 bits (152 rows in the
+enterprise build, 76 in the client build), written at the returned row's beat
+for a counted frame and read at the payload beat's number. One frame suffices
+because the soft decoder accepts the next dispatch only after the previous
+frame's last payload beat or failed result, and the next frame's first staging
+row returns at least eight cycles after that dispatch, while every row of the
+previous frame is read in the cycle of its payload beat's handshake.
+
+.. list-table:: ``ks_adapt_count``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``beat_*``
+     - in
+     -
+     - The beats of ``ks_adapt_frame``, one a cycle at most
+   * - ``done_valid_o``, ``counts_o``
+     - out
+     - 1, ``frame_counts_t``
+     - The frame's 16 counts, in cycle t + 4 for the last payload beat handshake in t
+
+For every beat and every soft index i the unit counts the payload bits whose
+index is i, and those among them whose decoded bit is 1, with two pipelined
+stages of 256-bit population counts, and adds them to the frame's counts in
+the third stage.
+
+.. list-table:: ``ks_adapt_queue``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``open_*``
+     - in
+     -
+     - From ``ks_adapt_frame``: allocate an entry, which takes the counts of the next ``done_valid_i``
+   * - ``done_valid_i``, ``counts_i``
+     - in
+     - 1, ``frame_counts_t``
+     - From ``ks_adapt_count``
+   * - ``verd_valid_i``, ``verd_i``
+     - in
+     - ``adapt_verdict_t``
+     - The verdict tap, matched by context in cycle v + 1
+   * - ``flush_i``
+     - in
+     - pulse
+     - Marks every entry dropped and frees the entries whose verdict has come
+   * - ``add_valid_o``, ``add_ready_i``, ``add_key_o``, ``add_counts_o``
+     - out
+     - 1, 1, ``adapt_key_t``, ``frame_counts_t``
+     - Frames to add, in verdict order. A passed verdict in cycle v is offered from cycle v + 1. ``add_valid_o`` is low in the cycle of ``flush_i``
+   * - ``room_o``, ``queued_o``
+     - out
+     - 1, ``AdaptQueueW`` bits
+     - A free entry, and the entries held, from flops
+   * - ``drop_o``
+     - out
+     - ``AdaptDropW`` bits
+     - Frames dropped in this cycle: a failed verdict of an entry not yet dropped, and every entry not yet dropped at ``flush_i``
+
+.. list-table:: ``ks_adapt_bins``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``enable_i``, ``window_i``, ``decay_clear_i``
+     - in
+     - 1, ``WindowW``, 1
+     - From ``cfg_i``
+   * - ``clear_i``
+     - in
+     - pulse
+     - Start the sweep once the bins are free, and start no update from this cycle until the sweep ends
+   * - ``add_valid_i``, ``add_ready_o``, ``add_key_i``, ``add_counts_i``
+     - in
+     -
+     - An add taken in cycle a reads the line in a, writes it in a + 2 and compares its total in a + 3. ``add_ready_o`` is high while the bins are free and no bin read is waiting
+   * - ``upd_start_o``, ``upd_key_o``, ``upd_line_o``
+     - out
+     - pulse, ``adapt_key_t``, ``bin_line_t``
+     - An update is due, in cycle a + 3, with the line as written
+   * - ``upd_done_i``
+     - in
+     - pulse
+     - From ``ks_adapt_update``. The decay write of the updated key follows in the next cycle, and the bins are free after it
+   * - ``reg_*``
+     - in, out
+     -
+     - The bin read window of ``ks_adapt``. A waiting ``ADAPT_BIN_DATA`` read is served in the first cycle in which the bins are free and no sweep runs, and goes ahead of an add in that cycle
+   * - ``sweep_o``, ``added_o``
+     - out
+     - 1, pulse
+     - The sweep runs or a clear waits for it (from the cycle after ``clear_i``), and a frame was added (the bin write)
+
+The bins are 128 lines of ``bin_line_t`` (384 bits) in one ``ks_ram_sp``, at
+the key as address.
+
+.. list-table:: ``ks_adapt_update``
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Contract
+   * - ``start_i``, ``key_i``, ``line_i``
+     - in
+     - pulse, ``adapt_key_t``, ``bin_line_t``
+     - An update, in cycle u. ``group_i``, ``min_count_i`` and ``gain_i`` are taken in the same cycle
+   * - ``group_i``, ``min_count_i``, ``gain_i``
+     - in
+     -
+     - From ``cfg_i``
+   * - ``wr_valid_o``, ``wr_ready_i``, ``wr_o``
+     - out
+     - ``llr_write_t``
+     - Set write k is offered in cycle u + 13 (k = 0) or in the cycle after write k - 1 was taken
+   * - ``done_o``
+     - out
+     - pulse
+     - In the cycle the last set write is taken, or in cycle u + 12 when no profile is in the key's group
+   * - ``busy_o``
+     - out
+     - 1
+     - From u + 1 until ``done_o``
+
+The arithmetic of `Update rule`_ is pipelined over the twelve cycles from u:
+the differences n0_i, the class sums, 18 logarithms of up to 27-bit arguments
+(a leading-one detect and a four-bit select), the eight differences d_i, eight
+10 x 8-bit products, and the rounding and clip.
+
+Taps and connections in ``ks_ldpc``
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ks_adapt`` port
+     - Driven from
+   * - ``disp_valid_i``, ``disp_i``
+     - ``sdisp_valid && sdisp_ready`` between the recovery sequencer and the soft decoder, and ``sdisp``: ``ctx``, ``profile``, ``page_type``, ``bucket`` and ``seven`` = (``strobes`` == 7)
+   * - ``res_valid_i``, ``res_converged_i``
+     - ``sres_valid && sres_ready`` and ``sres.converged``
+   * - ``row_valid_i``, ``row_i``
+     - ``rd_req_valid && rd_req_ready`` of the soft decoder's staging port (``SoftReader``), and ``plane`` and ``beat`` of its ``rd_req``
+   * - ``row_data_valid_i``, ``row_data_i``
+     - ``rd_data_valid`` and ``rd_data`` of the same port
+   * - ``pay_valid_i``, ``pay_i``
+     - ``pay_valid && pay_ready`` of payload source ``SoftSrc`` at the post-decode check, and its ``pay``
+   * - ``verd_valid_i``, ``verd_i``
+     - ``verd_valid && verd_ready`` between the post-decode check and the recovery sequencer: ``verd.ctx``, and ``pass`` = ``verd.crc_ok && verd.write_ok``
+   * - ``credit_o``
+     - ``pay_credit_i`` of the soft decoder
+   * - ``wr_valid_o``, ``wr_ready_i``, ``wr_o``
+     - ``llr_wr_valid_i``, ``llr_wr_ready_o`` and ``llr_wr_i`` of the profile unit, whose ``llr_wr_allow_i`` is ``adapt_cfg.mask``
+   * - ``cfg_i``, ``clear_i``, ``status_o``, ``reg_*``
+     - The register file's ``adapt_cfg_o``, ``adapt_clear_o``, ``adapt_status_i`` and ``adapt_req_*`` / ``adapt_rsp_*``
+   * - ``stat_o``
+     - Field ``adapt`` of the statistics events

@@ -91,6 +91,19 @@ package ks_pkg;
   localparam int unsigned EraseQueueDepth = 8;
   localparam int unsigned HealthLostW = 13;
 
+  // LLR adaptation
+  localparam int unsigned MediaGroupW = 2;
+  localparam int unsigned NumSoftIndex = 1 << SoftIndexW;
+  localparam int unsigned AdaptKeyW = MediaGroupW + PageTypeW + BucketW + 1;
+  localparam int unsigned BinW = 24;
+  localparam int unsigned FrameCountW = 16;
+  localparam int unsigned AdaptQueueDepth = 4;
+  localparam int unsigned AdaptQueueW = $clog2(AdaptQueueDepth + 1);
+  localparam int unsigned WindowW = 5;
+  localparam int unsigned MinCountW = 20;
+  localparam int unsigned GainW = 8;
+  localparam int unsigned AdaptDropW = 3;
+
   // Fields of every AXI burst
   localparam logic [2:0] AxiBeatSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
@@ -702,6 +715,85 @@ package ks_pkg;
     logic sweep_busy;
     sense_count_t floor_max;
   } health_status_t;
+
+  // LLR adaptation: channel key, bit order {group, page type, bucket, seven}
+  typedef logic [MediaGroupW-1:0] media_group_t;
+  typedef logic [BinW-1:0] bin_t;
+  typedef logic [FrameCountW-1:0] frame_count_t;
+
+  typedef struct packed {
+    media_group_t group;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+    logic seven;
+  } adapt_key_t;
+
+  // Frame tag: a context has at most one soft frame between dispatch and verdict
+  typedef struct packed {ctx_t ctx;} adapt_tag_t;
+
+  // Dispatch tap, from the soft decoder's dispatch handshake
+  typedef struct packed {
+    adapt_tag_t tag;
+    profile_t profile;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+    logic seven;
+  } adapt_disp_t;
+
+  // Staging read tap: the row and bit-plane of a soft decoder read request
+  typedef struct packed {
+    logic [1:0] plane;
+    logic [BeatIndexW-1:0] beat;
+  } adapt_row_t;
+
+  // Verdict tap, from the post-decode verdict handshake
+  typedef struct packed {
+    adapt_tag_t tag;
+    logic pass;
+  } adapt_verdict_t;
+
+  // Counts of one frame or one key: bits of each soft index, and those decoded as 1
+  typedef struct packed {
+    frame_count_t [NumSoftIndex-1:0] ones;
+    frame_count_t [NumSoftIndex-1:0] bits;
+  } frame_counts_t;
+
+  typedef struct packed {
+    bin_t [NumSoftIndex-1:0] ones;
+    bin_t [NumSoftIndex-1:0] bits;
+  } bin_line_t;
+
+  // Whole-set write of the LLR table; entries with a clear mask bit keep their value
+  typedef struct packed {
+    llr_key_t key;
+    llr_set_t set;
+    logic [NumSoftIndex-1:0] mask;
+  } llr_write_t;
+
+  // LLR adaptation settings
+  typedef struct packed {
+    logic enable;
+    logic decay_clear;
+    logic [NumProfiles-1:0] mask;
+    media_group_t [NumProfiles-1:0] group;
+    logic [WindowW-1:0] window;
+    logic [MinCountW-1:0] min_count;
+    logic [GainW-1:0] gain;
+  } adapt_cfg_t;
+
+  typedef struct packed {
+    logic sweep_busy;
+    logic update_busy;
+    logic [AdaptQueueW-1:0] queued;
+    logic [AdaptKeyW-1:0] last_key;
+  } adapt_status_t;
+
+  // Frames added, frames dropped and updates made in one cycle
+  typedef struct packed {
+    logic added;
+    logic [AdaptDropW-1:0] dropped;
+    logic update;
+  } adapt_stat_t;
 
   // Statistics events of one cycle
   typedef struct packed {
