@@ -1561,8 +1561,8 @@ Counted frames
 A soft frame is counted when, at its dispatch to the soft decoder, all of
 these hold: its context is a host context (below ``HOST_CTX``),
 ``ADAPT_CTRL.ENABLE`` is set, the ``ADAPT_MASK`` bit of its profile is set,
-``ADAPT_STATUS.SWEEP`` is clear and no clear pulse comes in that cycle. Its key is formed then, from the group of its
-profile as it stands in that cycle. Stripe members' frames are never counted,
+``ADAPT_STATUS.SWEEP`` is clear and no clear pulse comes in that cycle. Its
+key is formed then, from the group of its profile as it stands in that cycle. Stripe members' frames are never counted,
 because their payloads go to stripe rebuild, and a rebuilt payload is not
 decoded. Later writes of the mask or the groups do not change a frame already
 dispatched.
@@ -1665,9 +1665,10 @@ table value. Indices 4 to 7 of a three-strobe key are never written. The
 update writes v_i to the written indices of the set of every profile whose
 ``ADAPT_GROUPS`` field equals the key's group, in ascending profile order, and
 the profile unit drops the write of a profile whose ``ADAPT_MASK`` bit is clear
-in the cycle in which it takes that write. A profile whose mask bit is clear is
-therefore never written after the write that cleared the bit has completed,
-and an ``LLR_DATA`` write of its entries made after that stands.
+in the cycle in which it takes that write. No set write taken after the
+write that cleared a profile's bit has completed writes that profile, and an
+``LLR_DATA`` write of its entries made after that completion reaches the table
+after any earlier set write, so your value stands.
 
 Then the key's counts decay. With ``ADAPT_CTRL.DECAY`` clear each h_i and n1_i
 is halved (shifted right by one, so n1_i <= h_i still holds), and with
@@ -1798,7 +1799,7 @@ frames out of that window, for example by reading ``ADAPT_STATUS`` until
 Clear, disable and reset
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A ``ADAPT_CTRL`` write with ``CLEAR`` set pulses the clear in the cycle in
+An ``ADAPT_CTRL`` write with ``CLEAR`` set pulses the clear in the cycle in
 which ``pready_o`` is high for the write, unless ``SWEEP`` is set, in which
 case the clear is ignored. ``SWEEP`` reads 1 from the next cycle. In the cycle
 of the pulse every frame that has not been added is dropped (see `Verdicts`_),
@@ -2009,15 +2010,17 @@ else, so its answer keeps its fixed latency. An ``LLR_DATA`` access and a set
 write each read the word, merge the new value in and write it back, and they
 never interleave: the one that reached the table first is served first, the
 register access first when both arrive in the same cycle. A register access
-arrives in the cycle it is forwarded, and a set write in the cycle after its
+arrives in the cycle it is forwarded, and a set write in the cycle of its
 handshake. Without other traffic a set write taken in cycle w reads the word in
 w + 1 and writes it in w + 3, ``llr_wr_ready_o`` is high again from w + 4, and
 a set read whose handshake comes in w + 4 or later returns the new set. A set
 read never returns part of a write, because each write is one word.
 ``llr_req_ready_o`` is also low for one cycle after each set read that finds a
 set write waiting for the port, so that a set write never waits for more than
-one set read and one register access before its word is written, and its
-entries are written within seven cycles of its handshake.
+one set read and one register access before its word is written. Its entries
+are written within seven cycles of its handshake while set reads come no more
+often than the soft decoder makes them (one a frame), and within ten when set
+reads come back to back.
 
 Staging (``ks_staging``)
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -148,6 +148,19 @@ module ks_ldpc
   stat_evt_t stat_d;
   stat_evt_t stat_q;
 
+  // LLR adaptation settings, window, set writes and payload credit
+  adapt_cfg_t adapt_cfg;
+  logic adapt_clear;
+  adapt_status_t adapt_status;
+  adapt_stat_t adapt_stat;
+  logic adapt_req_valid;
+  reg_req_t adapt_req;
+  logic adapt_rsp_valid;
+  reg_rsp_t adapt_rsp;
+  logic adapt_wr_valid, adapt_wr_ready;
+  llr_write_t adapt_wr;
+  logic adapt_credit;
+
   // Register window of the profile unit
   logic prof_req_valid;
   reg_req_t prof_req;
@@ -335,6 +348,7 @@ module ks_ldpc
     stat_d.refresh_reason = refresh_o.reason;
     stat_d.refresh_lost = refresh_lost;
     stat_d.erase = erase_fire;
+    stat_d.adapt = adapt_stat;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -354,40 +368,47 @@ module ks_ldpc
       .NUM_SLOTS   (NUM_SLOTS),
       .NUM_DIES    (NUM_DIES)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .paddr_i         (paddr_i),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .cfg_o           (cfg),
-      .soft_cfg_o      (soft_cfg),
-      .rec_cfg_o       (rec_cfg),
-      .trk_cfg_o       (trk_cfg),
-      .trk_clear_o     (trk_clear),
-      .status_i        (status),
-      .trk_busy_i      (trk_busy),
-      .stat_i          (stat_q),
-      .prof_req_valid_o(prof_req_valid),
-      .prof_req_o      (prof_req),
-      .prof_rsp_valid_i(prof_rsp_valid),
-      .prof_rsp_i      (prof_rsp),
-      .err_valid_i     (err_valid),
-      .err_i           (err),
-      .health_cfg_o    (health_cfg),
-      .health_clear_o  (health_clear),
-      .health_status_i (health_status),
-      .walk_busy_i     (walk_busy),
-      .erase_valid_o   (erase_valid),
-      .erase_ready_i   (erase_ready),
-      .erase_o         (erase),
-      .irq_o           (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .paddr_i          (paddr_i),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .cfg_o            (cfg),
+      .soft_cfg_o       (soft_cfg),
+      .rec_cfg_o        (rec_cfg),
+      .trk_cfg_o        (trk_cfg),
+      .trk_clear_o      (trk_clear),
+      .status_i         (status),
+      .trk_busy_i       (trk_busy),
+      .stat_i           (stat_q),
+      .adapt_cfg_o      (adapt_cfg),
+      .adapt_clear_o    (adapt_clear),
+      .adapt_status_i   (adapt_status),
+      .adapt_req_valid_o(adapt_req_valid),
+      .adapt_req_o      (adapt_req),
+      .adapt_rsp_valid_i(adapt_rsp_valid),
+      .adapt_rsp_i      (adapt_rsp),
+      .prof_req_valid_o (prof_req_valid),
+      .prof_req_o       (prof_req),
+      .prof_rsp_valid_i (prof_rsp_valid),
+      .prof_rsp_i       (prof_rsp),
+      .err_valid_i      (err_valid),
+      .err_i            (err),
+      .health_cfg_o     (health_cfg),
+      .health_clear_o   (health_clear),
+      .health_status_i  (health_status),
+      .walk_busy_i      (walk_busy),
+      .erase_valid_o    (erase_valid),
+      .erase_ready_i    (erase_ready),
+      .erase_o          (erase),
+      .irq_o            (irq_o)
   );
 
   ks_profile #(
@@ -433,6 +454,10 @@ module ks_ldpc
       .llr_req_i          (llr_req),
       .llr_rsp_valid_o    (llr_rsp_valid),
       .llr_rsp_o          (llr_rsp),
+      .llr_wr_valid_i     (adapt_wr_valid),
+      .llr_wr_ready_o     (adapt_wr_ready),
+      .llr_wr_i           (adapt_wr),
+      .llr_wr_allow_i     (adapt_cfg.mask),
       .inval_valid_o      (inval_valid),
       .inval_profile_o    (inval_profile),
       .err_valid_o        (err_valid[2]),
@@ -687,8 +712,22 @@ module ks_ldpc
       .res_o             (sres),
       .pay_valid_o       (pay_valid[SoftSrc]),
       .pay_ready_i       (pay_ready[SoftSrc]),
-      .pay_o             (pay[SoftSrc])
+      .pay_o             (pay[SoftSrc]),
+      .pay_credit_i      (adapt_credit)
   );
+
+  // LLR adaptation unit: until it is built the block answers as a unit that
+  // stays disabled, never asked for a bin read
+  assign adapt_status = '0;
+  assign adapt_stat = '0;
+  assign adapt_rsp_valid = 1'b0;
+  assign adapt_rsp = '0;
+  assign adapt_wr_valid = 1'b0;
+  assign adapt_wr = '0;
+  assign adapt_credit = 1'b1;
+
+  logic unused_adapt;
+  assign unused_adapt = ^{adapt_cfg, adapt_clear, adapt_req_valid, adapt_req, adapt_wr_ready};
 
   ks_stripe #(
       .HOST_CTX  (HOST_CTX),

@@ -16,7 +16,7 @@
 #define KS_LDPC_ID_RESET                     0x4B534C44u
 
 #define KS_LDPC_VERSION_OFFSET               0x004u
-#define KS_LDPC_VERSION_RESET                0x00010002u
+#define KS_LDPC_VERSION_RESET                0x00010003u
 #define KS_LDPC_VERSION_MINOR_SHIFT          0u
 #define KS_LDPC_VERSION_MINOR_MASK           0x0000FFFFu
 #define KS_LDPC_VERSION_MAJOR_SHIFT          16u
@@ -43,8 +43,8 @@
 #define KS_LDPC_CAP1_NUM_SLOTS_MASK          0x03FF0000u
 
 #define KS_LDPC_CAP2_OFFSET                  0x010u
-#define KS_LDPC_CAP2_RESET_ENT               0x03100080u
-#define KS_LDPC_CAP2_RESET_CLI               0x03100020u
+#define KS_LDPC_CAP2_RESET_ENT               0x07100080u
+#define KS_LDPC_CAP2_RESET_CLI               0x07100020u
 #define KS_LDPC_CAP2_NUM_DIES_SHIFT          0u
 #define KS_LDPC_CAP2_NUM_DIES_MASK           0x000001FFu
 #define KS_LDPC_CAP2_PROFILES_SHIFT          16u
@@ -53,6 +53,8 @@
 #define KS_LDPC_CAP2_PROGRAM_MASK            0x01000000u
 #define KS_LDPC_CAP2_HEALTH_SHIFT            25u
 #define KS_LDPC_CAP2_HEALTH_MASK             0x02000000u
+#define KS_LDPC_CAP2_ADAPT_SHIFT             26u
+#define KS_LDPC_CAP2_ADAPT_MASK              0x04000000u
 
 /* Control and status */
 #define KS_LDPC_CONTROL_OFFSET               0x014u
@@ -329,6 +331,79 @@
 #define KS_LDPC_RETRY_TABLE_OFFSET3_SHIFT    24u
 #define KS_LDPC_RETRY_TABLE_OFFSET3_MASK     0xFF000000u
 
+/* LLR adaptation, a write of 1 to CLEAR sweeps the bins. The media group of
+ * profile p is bits 2p + 1 to 2p of ADAPT_GROUPS. A bin address is
+ * {key, soft index, count}, and a read of ADAPT_BIN_DATA advances it. */
+#define KS_LDPC_ADAPT_CTRL_OFFSET            0x180u
+#define KS_LDPC_ADAPT_CTRL_RESET             0x00000000u
+#define KS_LDPC_ADAPT_CTRL_ENABLE_SHIFT      0u
+#define KS_LDPC_ADAPT_CTRL_ENABLE_MASK       0x00000001u
+#define KS_LDPC_ADAPT_CTRL_CLEAR_SHIFT       1u
+#define KS_LDPC_ADAPT_CTRL_CLEAR_MASK        0x00000002u
+#define KS_LDPC_ADAPT_CTRL_DECAY_SHIFT       2u
+#define KS_LDPC_ADAPT_CTRL_DECAY_MASK        0x00000004u
+
+#define KS_LDPC_ADAPT_STATUS_OFFSET          0x184u
+#define KS_LDPC_ADAPT_STATUS_RESET           0x00000001u
+#define KS_LDPC_ADAPT_STATUS_SWEEP_SHIFT     0u
+#define KS_LDPC_ADAPT_STATUS_SWEEP_MASK      0x00000001u
+#define KS_LDPC_ADAPT_STATUS_UPDATE_SHIFT    1u
+#define KS_LDPC_ADAPT_STATUS_UPDATE_MASK     0x00000002u
+#define KS_LDPC_ADAPT_STATUS_QUEUE_SHIFT     8u
+#define KS_LDPC_ADAPT_STATUS_QUEUE_MASK      0x00000700u
+#define KS_LDPC_ADAPT_STATUS_LAST_KEY_SHIFT  16u
+#define KS_LDPC_ADAPT_STATUS_LAST_KEY_MASK   0x007F0000u
+
+#define KS_LDPC_ADAPT_MASK_OFFSET            0x188u
+#define KS_LDPC_ADAPT_MASK_RESET             0x00000000u
+#define KS_LDPC_ADAPT_MASK_PROFILES_SHIFT    0u
+#define KS_LDPC_ADAPT_MASK_PROFILES_MASK     0x0000FFFFu
+
+#define KS_LDPC_ADAPT_GROUPS_OFFSET          0x18Cu
+#define KS_LDPC_ADAPT_GROUPS_RESET           0x00000000u
+#define KS_LDPC_ADAPT_GROUPS_FIELD_MASK      0x3u
+
+#define KS_LDPC_ADAPT_WINDOW_OFFSET          0x190u
+#define KS_LDPC_ADAPT_WINDOW_RESET           0x00000010u
+#define KS_LDPC_ADAPT_WINDOW_LOG2_SHIFT      0u
+#define KS_LDPC_ADAPT_WINDOW_LOG2_MASK       0x0000001Fu
+#define KS_LDPC_ADAPT_WINDOW_LOG2_MIN        12u
+#define KS_LDPC_ADAPT_WINDOW_LOG2_MAX        22u
+
+#define KS_LDPC_ADAPT_MIN_OFFSET             0x194u
+#define KS_LDPC_ADAPT_MIN_RESET              0x00000100u
+#define KS_LDPC_ADAPT_MIN_COUNT_SHIFT        0u
+#define KS_LDPC_ADAPT_MIN_COUNT_MASK         0x000FFFFFu
+
+#define KS_LDPC_ADAPT_GAIN_OFFSET            0x198u
+#define KS_LDPC_ADAPT_GAIN_RESET             0x00000020u
+#define KS_LDPC_ADAPT_GAIN_VALUE_SHIFT       0u
+#define KS_LDPC_ADAPT_GAIN_VALUE_MASK        0x000000FFu
+
+#define KS_LDPC_ADAPT_BIN_ADDR_OFFSET        0x1A0u
+#define KS_LDPC_ADAPT_BIN_ADDR_RESET         0x00000000u
+#define KS_LDPC_ADAPT_BIN_ADDR_ONES_SHIFT    0u
+#define KS_LDPC_ADAPT_BIN_ADDR_ONES_MASK     0x00000001u
+#define KS_LDPC_ADAPT_BIN_ADDR_INDEX_SHIFT   1u
+#define KS_LDPC_ADAPT_BIN_ADDR_INDEX_MASK    0x0000000Eu
+#define KS_LDPC_ADAPT_BIN_ADDR_KEY_SHIFT     4u
+#define KS_LDPC_ADAPT_BIN_ADDR_KEY_MASK      0x000007F0u
+
+#define KS_LDPC_ADAPT_BIN_DATA_OFFSET        0x1A4u
+#define KS_LDPC_ADAPT_BIN_DATA_RESET         0x00000000u
+#define KS_LDPC_ADAPT_BIN_DATA_COUNT_SHIFT   0u
+#define KS_LDPC_ADAPT_BIN_DATA_COUNT_MASK    0x00FFFFFFu
+
+/* Fields of an adaptation key: {group, page type, bucket, seven strobes} */
+#define KS_LDPC_ADAPT_KEY_SEVEN_SHIFT        0u
+#define KS_LDPC_ADAPT_KEY_SEVEN_MASK         0x01u
+#define KS_LDPC_ADAPT_KEY_BUCKET_SHIFT       1u
+#define KS_LDPC_ADAPT_KEY_BUCKET_MASK        0x06u
+#define KS_LDPC_ADAPT_KEY_PAGE_TYPE_SHIFT    3u
+#define KS_LDPC_ADAPT_KEY_PAGE_TYPE_MASK     0x18u
+#define KS_LDPC_ADAPT_KEY_GROUP_SHIFT        5u
+#define KS_LDPC_ADAPT_KEY_GROUP_MASK         0x60u
+
 /* Error log, a read of ERRLOG_DATA removes the entry */
 #define KS_LDPC_ERRLOG_DATA_OFFSET           0x200u
 #define KS_LDPC_ERRLOG_DATA_RESET            0x00000000u
@@ -388,6 +463,14 @@
 #define KS_LDPC_STAT_REFRESH_LOST_RESET      0x00000000u
 #define KS_LDPC_STAT_ERASES_OFFSET           0x38Cu
 #define KS_LDPC_STAT_ERASES_RESET            0x00000000u
+
+/* Adaptation counters, STAT_ADAPT_DROPPED a sum */
+#define KS_LDPC_STAT_ADAPT_FRAMES_OFFSET     0x390u
+#define KS_LDPC_STAT_ADAPT_FRAMES_RESET      0x00000000u
+#define KS_LDPC_STAT_ADAPT_DROPPED_OFFSET    0x394u
+#define KS_LDPC_STAT_ADAPT_DROPPED_RESET     0x00000000u
+#define KS_LDPC_STAT_ADAPT_UPDATES_OFFSET    0x398u
+#define KS_LDPC_STAT_ADAPT_UPDATES_RESET     0x00000000u
 
 /* A write of 1 to ALL clears every counter */
 #define KS_LDPC_STAT_CLEAR_OFFSET            0x3F0u

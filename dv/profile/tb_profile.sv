@@ -101,6 +101,10 @@ module tb_profile;
   llr_key_t llr_req = '0;
   logic llr_rsp_valid;
   llr_set_t llr_rsp;
+  logic llr_wr_valid = 1'b0;
+  logic llr_wr_ready;
+  llr_write_t llr_wr = '0;
+  logic [NumProfiles-1:0] llr_wr_allow = '0;
 
   logic inval_valid;
   profile_t inval_profile;
@@ -150,6 +154,10 @@ module tb_profile;
       .llr_req_i          (llr_req),
       .llr_rsp_valid_o    (llr_rsp_valid),
       .llr_rsp_o          (llr_rsp),
+      .llr_wr_valid_i     (llr_wr_valid),
+      .llr_wr_ready_o     (llr_wr_ready),
+      .llr_wr_i           (llr_wr),
+      .llr_wr_allow_i     (llr_wr_allow),
       .inval_valid_o      (inval_valid),
       .inval_profile_o    (inval_profile),
       .err_valid_o        (err_valid),
@@ -1315,6 +1323,119 @@ module tb_profile;
     drain("set reads");
   endtask
 
+  // Drive one set write from a falling edge and return the handshake cycle
+  task automatic set_write(input llr_write_t write, input bit allowed, output longint unsigned taken);
+    llr_wr = write;
+    llr_wr_allow = $urandom();
+    llr_wr_allow[write.key.profile] = allowed;
+    llr_wr_valid = 1'b1;
+    @(posedge clk);
+    while (!llr_wr_ready) @(posedge clk);
+    taken = cycle;
+    @(negedge clk);
+    llr_wr_valid = 1'b0;
+    llr_wr = llr_write_t'({$urandom(), $urandom()});
+  endtask
+
+  // Apply a set write that the unit has written to the model
+  function automatic void model_set_write(input llr_write_t write);
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (write.mask[i]) llr_model[{write.key, 3'(i)}] = write.set[i];
+    end
+  endfunction
+
+  function automatic llr_write_t random_set_write(input llr_key_t key);
+    llr_write_t write;
+    write.key  = key;
+    write.mask = 8'($urandom());
+    for (int unsigned i = 0; i < 8; i++) begin
+      write.set[i] = llr_t'($urandom_range(0, 30) - 15);
+    end
+    return write;
+  endfunction
+
+  // Set writes: the merge under the entry mask, the allow bit, the cycle
+  // from which a set read sees them, and writes among register accesses
+  // and set reads of other words
+  task automatic test_llr_write();
+    logic [31:0] rdata;
+    bit error;
+    llr_write_t write;
+    longint unsigned taken;
+    llr_key_t keys[3][$];
+    bit stop;
+    logic [11:0] index;
+
+    repeat (ClearLimit + 10) @(negedge clk);
+    $display("[%0d] llr_write: set writes on a quiet table", cycle);
+    for (int unsigned n = 0; n < 40; n++) begin
+      bit allowed;
+      write = random_set_write(llr_key_t'($urandom()));
+      allowed = $urandom_range(0, 3) != 0;
+      set_write(write, allowed, taken);
+      tb_check(cycle - taken <= 1, "set write taken at once on a quiet table");
+
+      // Ask for the set so that its handshake comes four cycles after the write's
+      repeat (3) @(negedge clk);
+      if (allowed) model_set_write(write);
+      llr_keys.push_back(write.key);
+      drain("set read after a set write");
+      index = {write.key, 3'($urandom())};
+      reg_write(AddrLlrAddr, 32'(index), "LLR_ADDR");
+      reg_access(1'b0, AddrLlrData, '0, rdata, error);
+      tb_check(!error && rdata == 32'(llr_model[index]), $sformatf(
+               "LLR_DATA %03h after a set write: read %h, want %h", index, rdata,
+               llr_model[index]));
+    end
+
+    $display("[%0d] llr_write: set writes among register writes and set reads", cycle);
+    for (int unsigned k = 0; k < 3; k++) begin
+      for (int unsigned n = 0; n < 6; n++) keys[k].push_back(llr_key_t'(k * 160 + n * 7));
+    end
+    stop = 1'b0;
+    fork
+      begin
+        for (int unsigned n = 0; n < 60; n++) begin
+          write = random_set_write(keys[0][$urandom_range(0, 5)]);
+          set_write(write, 1'b1, taken);
+          repeat (8) @(negedge clk);
+          model_set_write(write);
+          repeat ($urandom_range(0, 3)) @(negedge clk);
+        end
+        stop = 1'b1;
+      end
+      begin
+        while (!stop) begin
+          reg_write(AddrLlrAddr, 32'({keys[1][$urandom_range(0, 5)], 3'($urandom())}),
+                    "LLR_ADDR");
+          reg_write(AddrLlrData, $urandom(), "LLR_DATA");
+        end
+      end
+      begin
+        while (!stop) begin
+          if ($urandom_range(0, 1) == 1) llr_keys.push_back(keys[2][$urandom_range(0, 5)]);
+          @(negedge clk);
+        end
+      end
+    join
+    drain("mixed traffic");
+
+    $display("[%0d] llr_write: read back every written set", cycle);
+    for (int unsigned k = 0; k < 3; k++) begin
+      foreach (keys[k][n]) begin
+        llr_keys.push_back(keys[k][n]);
+        for (int unsigned i = 0; i < 8; i++) begin
+          reg_write(AddrLlrAddr, 32'({keys[k][n], 3'(i)}), "LLR_ADDR");
+          reg_access(1'b0, AddrLlrData, '0, rdata, error);
+          tb_check(!error && rdata == 32'(llr_model[{keys[k][n], 3'(i)}]), $sformatf(
+                   "LLR_DATA %03h: read %h, want %h", {keys[k][n], 3'(i)}, rdata,
+                   llr_model[{keys[k][n], 3'(i)}]));
+        end
+      end
+    end
+    drain("read back");
+  endtask
+
   // Reset in the middle of fetches, loads and set reads
   task automatic test_reset();
     geom_t  geom;
@@ -1480,6 +1601,7 @@ module tb_profile;
       "map_ports": test_map_ports();
       "share": test_share();
       "llr": test_llr();
+      "llr_write": test_llr_write();
       "reset": test_reset();
       "stray_entry": test_stray_entry();
       "enc_rules": test_enc_rules();

@@ -16,15 +16,15 @@ module tb_regs_header;
   parameter int unsigned NUM_DIES = 128;
 
   localparam longint unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned NumCounters = 30;
+  localparam int unsigned NumCounters = 33;
   localparam logic [31:0] StatMax = 32'hFFFF_FFFF;
   localparam int unsigned ProfileSource = 2;
   localparam int unsigned EncoderSource = 6;
   localparam int unsigned LogDepth = 32;
 
   // Figures of the register map in the specification
-  localparam logic [31:0] SpecVersion = 32'h0001_0002;
-  localparam logic [31:0] SpecCap2 = 32'h0300_0000 | (32'd16 << 16) | 32'(NUM_DIES);
+  localparam logic [31:0] SpecVersion = 32'h0001_0003;
+  localparam logic [31:0] SpecCap2 = 32'h0700_0000 | (32'd16 << 16) | 32'(NUM_DIES);
   localparam logic [11:0] SpecProfEncodable = 12'h054;
   localparam logic [31:0] SpecEncodableMask = 32'h0000_FFFF;
   localparam logic [11:0] SpecStatProgCpl = 12'h370;
@@ -128,6 +128,13 @@ module tb_regs_header;
   logic health_clear;
   health_status_t health_status;
   logic walk_busy = 1'b0;
+  adapt_cfg_t adapt_cfg;
+  logic adapt_clear;
+  adapt_status_t adapt_status;
+  logic adapt_req_valid;
+  reg_req_t adapt_req;
+  logic adapt_rsp_valid;
+  reg_rsp_t adapt_rsp;
   logic erase_valid;
   logic erase_ready = 1'b1;
   health_erase_t erase;
@@ -198,6 +205,13 @@ module tb_regs_header;
       .erase_valid_o   (erase_valid),
       .erase_ready_i   (erase_ready),
       .erase_o         (erase),
+      .adapt_cfg_o     (adapt_cfg),
+      .adapt_clear_o   (adapt_clear),
+      .adapt_status_i  (adapt_status),
+      .adapt_req_valid_o(adapt_req_valid),
+      .adapt_req_o     (adapt_req),
+      .adapt_rsp_valid_i(adapt_rsp_valid),
+      .adapt_rsp_i     (adapt_rsp),
       .prof_req_valid_o(prof_req_valid),
       .prof_req_o      (prof_req),
       .prof_rsp_valid_i(prof_rsp_valid),
@@ -250,6 +264,10 @@ module tb_regs_header;
       .llr_req_i          ('0),
       .llr_rsp_valid_o    (),
       .llr_rsp_o          (),
+      .llr_wr_valid_i     (1'b0),
+      .llr_wr_ready_o     (),
+      .llr_wr_i           ('0),
+      .llr_wr_allow_i     ('0),
       .inval_valid_o      (),
       .inval_profile_o    (),
       .err_valid_o        (prof_err_valid),
@@ -371,7 +389,7 @@ module tb_regs_header;
   localparam int unsigned ReadsIdx = 13;
   localparam int unsigned ProgIdx = 23;
   localparam int unsigned HealthIdx = 26;
-  localparam int unsigned NumKinds = 21;
+  localparam int unsigned NumKinds = 24;
 
   ev_mode_e ev_mode = EvNone;
   bit ev_limited = 1'b0;
@@ -423,6 +441,9 @@ module tb_regs_header;
     add[HealthIdx+1] = e.refresh && e.refresh_reason == ReasonRetention;
     add[HealthIdx+2] = e.refresh_lost;
     add[HealthIdx+3] = e.erase;
+    add[HealthIdx+4] = e.adapt.added;
+    add[HealthIdx+5] = e.adapt.dropped;
+    add[HealthIdx+6] = e.adapt.update;
   endfunction
 
   function automatic stat_evt_t make_event();
@@ -451,6 +472,9 @@ module tb_regs_header;
         e.refresh_reason = refresh_reason_e'($urandom_range(0, 1));
         e.refresh_lost = $urandom_range(0, 99) < ev_pct ? 13'($urandom()) : '0;
         e.erase = $urandom_range(0, 99) < ev_pct;
+        e.adapt.added = $urandom_range(0, 99) < ev_pct;
+        e.adapt.dropped = $urandom_range(0, 99) < ev_pct ? 3'($urandom_range(1, 5)) : '0;
+        e.adapt.update = $urandom_range(0, 99) < ev_pct;
       end
       EvAll: begin
         e = '1;
@@ -498,7 +522,10 @@ module tb_regs_header;
               e.refresh_reason = refresh_reason_e'(ev_kind - 17);
             end
             19: e.refresh_lost = 13'($urandom_range(1, 8191));
-            default: e.erase = 1'b1;
+            20: e.erase = 1'b1;
+            21: e.adapt.added = 1'b1;
+            22: e.adapt.dropped = 3'($urandom_range(1, 5));
+            default: e.adapt.update = 1'b1;
           endcase
         end
       end
@@ -592,6 +619,40 @@ module tb_regs_header;
           sweep_busy: sweep_auto ? sweep_model : sweep_forced,
           floor_max: floor_value
       };
+
+  // Adaptation unit: its status follows the monitor's sweep model, and its bin
+  // window answers two cycles after each access with the zero bins of reset
+  logic [10:0] bin_addr;
+  logic [1:0] adapt_due;
+  reg_rsp_t adapt_answer;
+
+  assign adapt_status = '{
+          sweep_busy: health_status.sweep_busy,
+          update_busy: 1'b0,
+          queued: '0,
+          last_key: '0
+      };
+  assign adapt_rsp_valid = adapt_due[1];
+  assign adapt_rsp = adapt_answer;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_addr <= '0;
+      adapt_due <= '0;
+      adapt_answer <= '0;
+    end else begin
+      adapt_due <= {adapt_due[0], adapt_req_valid};
+      if (adapt_req_valid) begin
+        adapt_answer <= '0;
+        if (adapt_req.addr == KS_LDPC_ADAPT_BIN_ADDR_OFFSET) begin
+          if (adapt_req.write) bin_addr <= adapt_req.wdata[10:0];
+          else adapt_answer.rdata <= 32'(bin_addr);
+        end else begin
+          bin_addr <= bin_addr + 1'b1;
+        end
+      end
+    end
+  end
 
   // Sweep after reset and after every clear pulse
   always @(posedge clk or negedge rst_n) begin
@@ -883,7 +944,7 @@ module tb_regs_header;
         12'h0B8,
         12'h0BC,
         12'h0CC,
-        12'h180,
+        12'h1A8,
         12'h318,
         12'h31C,
         12'h33C,
@@ -891,7 +952,7 @@ module tb_regs_header;
         12'h36C,
         12'h372,
         12'h37C,
-        12'h390,
+        12'h39C,
         12'h3A0,
         12'h0D2,
         12'h0F0,
@@ -940,7 +1001,15 @@ module tb_regs_header;
     expect_refused(KS_LDPC_TRACKER_SPLIT_OFFSET, 32'h0000_1F17, KS_LDPC_ERR_APB_VALUE,
                    "TRACKER_SPLIT group 31");
 
+    expect_refused(KS_LDPC_ADAPT_WINDOW_OFFSET, 11, KS_LDPC_ERR_APB_VALUE, "ADAPT_WINDOW 11");
+    expect_refused(KS_LDPC_ADAPT_WINDOW_OFFSET, 23, KS_LDPC_ERR_APB_VALUE, "ADAPT_WINDOW 23");
+    expect_refused(KS_LDPC_ADAPT_WINDOW_OFFSET, 0, KS_LDPC_ERR_APB_VALUE, "ADAPT_WINDOW 0");
+
     $display("[%0d] read-only and unmapped addresses", cycle);
+    expect_refused(KS_LDPC_ADAPT_STATUS_OFFSET, 32'h1, KS_LDPC_ERR_APB_READ_ONLY,
+                   "ADAPT_STATUS write");
+    expect_refused(KS_LDPC_ADAPT_BIN_DATA_OFFSET, $urandom(), KS_LDPC_ERR_APB_READ_ONLY,
+                   "ADAPT_BIN_DATA write");
     expect_refused(KS_LDPC_TRACKER_STATUS_OFFSET, 32'h1, KS_LDPC_ERR_APB_READ_ONLY,
                    "TRACKER_STATUS write");
     expect_refused(KS_LDPC_PROF_STATUS_OFFSET, $urandom(), KS_LDPC_ERR_APB_READ_ONLY,

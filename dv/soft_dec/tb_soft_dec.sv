@@ -106,6 +106,7 @@ module tb_soft_dec #(
 
   logic pay_valid;
   logic pay_ready;
+  logic pay_credit;
   payload_beat_t pay;
 
   // The behavioural model stands in for the RTL in the testbench self-check
@@ -151,7 +152,8 @@ module tb_soft_dec #(
       .res_o             (res),
       .pay_valid_o       (pay_valid),
       .pay_ready_i       (pay_ready),
-      .pay_o             (pay)
+      .pay_o             (pay),
+      .pay_credit_i      (pay_credit)
   );
 
   initial clk = 1'b0;
@@ -200,6 +202,7 @@ module tb_soft_dec #(
   int unsigned p_free;
   int unsigned p_res;
   int unsigned p_pay;
+  int unsigned p_credit;
   int unsigned list_delay_max;
   int unsigned rd_extra_max;
   int unsigned llr_latency;
@@ -517,6 +520,7 @@ module tb_soft_dec #(
     if (!rst_n) begin
       res_ready <= 1'b0;
       pay_ready <= 1'b0;
+      pay_credit <= 1'b0;
       payload_open = 0;
     end else begin
       if (pay_valid && !payload_open) check_offer();
@@ -524,6 +528,7 @@ module tb_soft_dec #(
       if (pay_valid && pay_ready) take_payload();
       res_ready <= chance(p_res);
       pay_ready <= chance(p_pay);
+      pay_credit <= chance(p_credit);
     end
   end
 
@@ -781,6 +786,7 @@ module tb_soft_dec #(
     p_free = percent;
     p_res = percent;
     p_pay = percent;
+    p_credit = percent;
     list_delay_max = (percent == 100) ? 0 : 6;
     rd_extra_max = (percent == 100) ? 0 : 5;
   endfunction
@@ -1381,6 +1387,7 @@ module tb_soft_dec #(
         p_free = 5 + $urandom_range(95);
         p_res = 5 + $urandom_range(95);
         p_pay = 5 + $urandom_range(95);
+        p_credit = 5 + $urandom_range(95);
         list_delay_max = $urandom_range(60);
         rd_extra_max = $urandom_range(30);
       end

@@ -48,7 +48,8 @@ module tb_soft_model
     output soft_result_t  res_o,
     output logic          pay_valid_o,
     input  logic          pay_ready_i,
-    output payload_beat_t pay_o
+    output payload_beat_t pay_o,
+    input  logic          pay_credit_i
 );
 
   ref_profile copy;
@@ -181,6 +182,7 @@ module tb_soft_model
       if (!r.converged) continue;
       ref_payload_beats(copy, r.bits, beats);
       if (fault && frames % 4 == 0) beats[0][5] = !beats[0][5];
+      while (!pay_credit_i) @(posedge clk_i);
       foreach (beats[b]) begin
         pay_valid_o <= 1'b1;
         pay_o.ctx   <= d.ctx;

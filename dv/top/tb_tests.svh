@@ -79,10 +79,10 @@ class top_tests extends top_env;
 
     // Identification and capabilities
     reg_expect(RegId, 32'h4B53_4C44, '1, "ID");
-    reg_expect(RegVersion, 32'h0001_0002, '1, "VERSION");
+    reg_expect(RegVersion, 32'h0001_0003, '1, "VERSION");
     reg_expect(RegCap0, {16'(SoftLanes), 4'(NumHardDec), 3'b0, 9'(BuildMaxZ)}, '1, "CAP0");
     reg_expect(RegCap1, {6'b0, 10'(NumSlots), 4'(MemberCtx / 4), 2'b0, 10'(HostCtx)}, '1, "CAP1");
-    reg_expect(RegCap2, {6'b0, 2'b11, 3'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");
+    reg_expect(RegCap2, {5'b0, 3'b111, 3'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");
 
     // Reset values
     reg_expect(RegControl, 32'h1, '1, "CONTROL");
@@ -222,7 +222,7 @@ class top_tests extends top_env;
           12'h0B8,
           12'h0BC,
           12'h0F0,
-          12'h180,
+          12'h1A8,
           12'h1FC,
           12'h208,
           12'h318,

@@ -58,6 +58,12 @@ module ks_profile
     output logic     llr_rsp_valid_o,
     output llr_set_t llr_rsp_o,
 
+    // Adapted LLR sets, written only for profiles allowed in the cycle taken
+    input  logic                         llr_wr_valid_i,
+    output logic                         llr_wr_ready_o,
+    input  llr_write_t                   llr_wr_i,
+    input  logic       [NumProfiles-1:0] llr_wr_allow_i,
+
     // Pulse on an accepted OPEN, so decoders drop their copies of the profile
     output logic     inval_valid_o,
     output profile_t inval_profile_o,
@@ -645,7 +651,11 @@ module ks_profile
       .set_req_ready_o(llr_req_ready_o),
       .set_req_i      (llr_req_i),
       .set_rsp_valid_o(llr_rsp_valid_o),
-      .set_rsp_o      (llr_rsp_o)
+      .set_rsp_o      (llr_rsp_o),
+      .wr_valid_i     (llr_wr_valid_i),
+      .wr_ready_o     (llr_wr_ready_o),
+      .wr_i           (llr_wr_i),
+      .wr_allow_i     (llr_wr_allow_i)
   );
 
   // Check the window protocol

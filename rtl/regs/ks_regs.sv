@@ -45,6 +45,15 @@ module ks_regs
     input  logic           erase_ready_i,
     output health_erase_t  erase_o,
 
+    // LLR adaptation settings, status and bin read window
+    output adapt_cfg_t    adapt_cfg_o,
+    output logic          adapt_clear_o,
+    input  adapt_status_t adapt_status_i,
+    output logic          adapt_req_valid_o,
+    output reg_req_t      adapt_req_o,
+    input  logic          adapt_rsp_valid_i,
+    input  reg_rsp_t      adapt_rsp_i,
+
     // Profile window and LLR registers
     output logic     prof_req_valid_o,
     output reg_req_t prof_req_o,
@@ -62,14 +71,16 @@ module ks_regs
 
   // Identification and capabilities
   localparam logic [31:0] IdValue = 32'h4B53_4C44;
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
   localparam logic [31:0] Cap0Value = (32'(SOFT_LANES) << 16) | (32'(NUM_HARD_DEC) << 12) |
       32'(MAX_Z);
   localparam logic [31:0] Cap1Value = (32'(NUM_SLOTS) << 16) | (32'(MEMBER_CTX / 4) << 12) |
       32'(HOST_CTX);
   localparam int unsigned ProgramBit = 24;
   localparam int unsigned HealthBit = 25;
-  localparam logic [31:0] Cap2Value = (32'(1) << HealthBit) | (32'(1) << ProgramBit) |
+  localparam int unsigned AdaptBit = 26;
+  localparam logic [31:0] Cap2Value = (32'(1) << AdaptBit) | (32'(1) << HealthBit) |
+      (32'(1) << ProgramBit) |
       (32'(NumProfiles) << 16) | 32'(NUM_DIES);
 
   // Settings at reset
@@ -102,6 +113,16 @@ module ks_regs
       iter_weight: 8'h08,
       neg_weight: 8'h04,
       unc_weight: 8'hFF
+  };
+
+  localparam adapt_cfg_t AdaptCfgReset = '{
+      enable: 1'b0,
+      decay_clear: 1'b0,
+      mask: '0,
+      group: '0,
+      window: 5'd16,
+      min_count: 20'd256,
+      gain: 8'h20
   };
 
   // Limits of written values
@@ -143,6 +164,7 @@ module ks_regs
   logic [31:0] prdata_d, prdata_q;
   logic prof_req_valid_d, prof_req_valid_q;
   reg_req_t prof_req_d, prof_req_q;
+  logic adapt_req_valid_d, adapt_req_valid_q;
   reg_req_t acc_q;
 
   // Settings
@@ -178,6 +200,10 @@ module ks_regs
   // Health monitor settings
   health_cfg_t health_cfg_d, health_cfg_q;
   logic health_clear_d, health_clear_q;
+
+  // LLR adaptation settings
+  adapt_cfg_t adapt_cfg_d, adapt_cfg_q;
+  logic adapt_clear_d, adapt_clear_q;
 
   // Own error entries
   logic own_err_valid;
@@ -218,6 +244,7 @@ module ks_regs
   logic addr_aligned;
   logic is_retry;
   logic is_forward;
+  logic is_adapt;
   logic is_read_only;
   logic is_local;
   logic [RetryIndexW-1:0] retry_index;
@@ -229,6 +256,7 @@ module ks_regs
 
   always_comb begin
     is_forward = 1'b0;
+    is_adapt = 1'b0;
     is_read_only = 1'b0;
     is_local = is_retry;
     if (addr_aligned) begin
@@ -236,12 +264,22 @@ module ks_regs
         AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: begin
           is_forward = 1'b1;
         end
+        AddrAdaptBinAddr: begin
+          is_forward = 1'b1;
+          is_adapt   = 1'b1;
+        end
+        AddrAdaptBinData: begin
+          is_forward = !write;
+          is_adapt = 1'b1;
+          is_read_only = 1'b1;
+        end
         AddrProfStatus, AddrProfValid, AddrProfEncodable: begin
           is_forward   = !write;
           is_read_only = 1'b1;
         end
         AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus,
-            AddrErrlogData, AddrErrlogStatus, AddrTrackerStatus, AddrHealthStatus: begin
+            AddrErrlogData, AddrErrlogStatus, AddrTrackerStatus, AddrHealthStatus,
+            AddrAdaptStatus: begin
           is_local = 1'b1;
           is_read_only = 1'b1;
         end
@@ -250,7 +288,8 @@ module ks_regs
             AddrReadBudget, AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie,
             AddrSoftRead, AddrTrackerCtrl, AddrTrackerSplit, AddrHealthCtrl, AddrHealthRdThresh,
             AddrHealthRetThresh, AddrHealthStepW0, AddrHealthStepW1, AddrHealthTermW,
-            AddrHealthErase, AddrStatClear: begin
+            AddrHealthErase, AddrAdaptCtrl, AddrAdaptMask, AddrAdaptGroups, AddrAdaptWindow,
+            AddrAdaptMin, AddrAdaptGain, AddrStatClear: begin
           is_local = 1'b1;
         end
         default: begin
@@ -286,6 +325,9 @@ module ks_regs
         value_bad = 32'(wdata[SplitW-1:0]) > WlBitsMax || wdata[8+:SplitW] > wdata[SplitW-1:0];
       end
       AddrHealthErase: value_bad = 32'(wdata[DieW-1:0]) >= NUM_DIES;
+      AddrAdaptWindow: begin
+        value_bad = 32'(wdata[WindowW-1:0]) < WindowMin || 32'(wdata[WindowW-1:0]) > WindowMax;
+      end
       default: ;
     endcase
   end
@@ -365,6 +407,21 @@ module ks_regs
           health_cfg_q.corr_weight
         };
       end
+      AddrAdaptCtrl: begin
+        local_rdata[0] = adapt_cfg_q.enable;
+        local_rdata[2] = adapt_cfg_q.decay_clear;
+      end
+      AddrAdaptStatus: begin
+        local_rdata[0] = adapt_status_i.sweep_busy;
+        local_rdata[1] = adapt_status_i.update_busy;
+        local_rdata[8+:AdaptQueueW] = adapt_status_i.queued;
+        local_rdata[16+:AdaptKeyW] = adapt_status_i.last_key;
+      end
+      AddrAdaptMask: local_rdata = 32'(adapt_cfg_q.mask);
+      AddrAdaptGroups: local_rdata = adapt_cfg_q.group;
+      AddrAdaptWindow: local_rdata = 32'(adapt_cfg_q.window);
+      AddrAdaptMin: local_rdata = 32'(adapt_cfg_q.min_count);
+      AddrAdaptGain: local_rdata = 32'(adapt_cfg_q.gain);
       AddrErrlogData: local_rdata = log_count != '0 ? {log_head.info, log_head.code} : '0;
       AddrErrlogStatus: begin
         local_rdata[LogCountW-1:0] = log_count;
@@ -387,6 +444,7 @@ module ks_regs
     pslverr_d = 1'b0;
     prdata_d = '0;
     prof_req_valid_d = 1'b0;
+    adapt_req_valid_d = 1'b0;
     prof_req_d = prof_req_q;
     own_err_valid = 1'b0;
     own_err = '{code: ErrApbUnmapped, info: '0};
@@ -394,6 +452,7 @@ module ks_regs
     lost_clear = 1'b0;
     trk_clear_d = 1'b0;
     health_clear_d = 1'b0;
+    adapt_clear_d = 1'b0;
     stat_clear = 1'b0;
 
     control_d = control_q;
@@ -420,6 +479,7 @@ module ks_regs
     retry_d = retry_q;
     trk_cfg_d = trk_cfg_q;
     health_cfg_d = health_cfg_q;
+    adapt_cfg_d = adapt_cfg_q;
 
     unique case (state_q)
       ApbIdle: begin
@@ -443,9 +503,10 @@ module ks_regs
           own_err_valid = 1'b1;
           own_err = '{code: ErrApbValue, info: ErrInfoW'(addr)};
         end else if (is_forward) begin
-          // Hand the access to the profile unit
+          // Hand the access to the profile unit or the adaptation unit
           state_d = ApbForward;
-          prof_req_valid_d = 1'b1;
+          prof_req_valid_d = !is_adapt;
+          adapt_req_valid_d = is_adapt;
           prof_req_d = acc_q;
         end else if (erase_write) begin
           // Hold the access until the erase is taken
@@ -519,6 +580,16 @@ module ks_regs
                 health_cfg_d.neg_weight  = wdata[23:16];
                 health_cfg_d.unc_weight  = wdata[31:24];
               end
+              AddrAdaptCtrl: begin
+                adapt_cfg_d.enable = wdata[0];
+                adapt_clear_d = wdata[1];
+                adapt_cfg_d.decay_clear = wdata[2];
+              end
+              AddrAdaptMask: adapt_cfg_d.mask = wdata[NumProfiles-1:0];
+              AddrAdaptGroups: adapt_cfg_d.group = wdata;
+              AddrAdaptWindow: adapt_cfg_d.window = wdata[WindowW-1:0];
+              AddrAdaptMin: adapt_cfg_d.min_count = wdata[MinCountW-1:0];
+              AddrAdaptGain: adapt_cfg_d.gain = wdata[GainW-1:0];
               AddrStatClear: stat_clear = wdata[0];
               default: ;
             endcase
@@ -538,6 +609,11 @@ module ks_regs
           pready_d  = 1'b1;
           pslverr_d = prof_rsp_i.error;
           prdata_d  = prof_rsp_i.rdata;
+        end else if (adapt_rsp_valid_i) begin
+          state_d   = ApbDone;
+          pready_d  = 1'b1;
+          pslverr_d = adapt_rsp_i.error;
+          prdata_d  = adapt_rsp_i.rdata;
         end
       end
       ApbErase: begin
@@ -566,6 +642,7 @@ module ks_regs
       pslverr_q <= 1'b0;
       prdata_q <= '0;
       prof_req_valid_q <= 1'b0;
+      adapt_req_valid_q <= 1'b0;
       control_q <= ControlReset;
       irq_status_q <= '0;
       irq_enable_q <= '0;
@@ -592,6 +669,8 @@ module ks_regs
       trk_clear_q <= 1'b0;
       health_cfg_q <= HealthCfgReset;
       health_clear_q <= 1'b0;
+      adapt_cfg_q <= AdaptCfgReset;
+      adapt_clear_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -599,6 +678,7 @@ module ks_regs
       pslverr_q <= pslverr_d;
       prdata_q <= prdata_d;
       prof_req_valid_q <= prof_req_valid_d;
+      adapt_req_valid_q <= adapt_req_valid_d;
       control_q <= control_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
@@ -625,6 +705,8 @@ module ks_regs
       trk_clear_q <= trk_clear_d;
       health_cfg_q <= health_cfg_d;
       health_clear_q <= health_clear_d;
+      adapt_cfg_q <= adapt_cfg_d;
+      adapt_clear_q <= adapt_clear_d;
       irq_q <= |(irq_status_d & irq_enable_d);
     end
   end
@@ -638,6 +720,8 @@ module ks_regs
   assign prdata_o = prdata_q;
   assign prof_req_valid_o = prof_req_valid_q;
   assign prof_req_o = prof_req_q;
+  assign adapt_req_valid_o = adapt_req_valid_q;
+  assign adapt_req_o = prof_req_q;
   assign irq_o = irq_q;
 
   // Drive the settings
@@ -674,6 +758,9 @@ module ks_regs
   // Gate the clear with the sweep flag of the pulse cycle itself, because a
   // sweep can end between the decode and the pulse
   assign health_clear_o = health_clear_q && !health_status_i.sweep_busy;
+
+  assign adapt_cfg_o = adapt_cfg_q;
+  assign adapt_clear_o = adapt_clear_q && !adapt_status_i.sweep_busy;
 
   // Offer the erase from the decode cycle on, so two wait states suffice
   assign erase_valid_o = (state_q == ApbDecode && erase_write) || state_q == ApbErase;
@@ -749,6 +836,17 @@ module ks_regs
   // Check the profile window handshake
   `KS_ASSERT(prof_rsp_expected_a, prof_rsp_valid_i |-> state_q == ApbForward)
   `KS_ASSERT(prof_req_pulse_a, prof_req_valid_o |=> !prof_req_valid_o)
+  `KS_ASSERT(one_rsp_a, !(prof_rsp_valid_i && adapt_rsp_valid_i))
+
+  // Check the adaptation window handshake and settings
+  `KS_ASSERT(adapt_rsp_expected_a, adapt_rsp_valid_i |-> state_q == ApbForward)
+  `KS_ASSERT(adapt_req_pulse_a, adapt_req_valid_o |=> !adapt_req_valid_o)
+  `KS_ASSERT(one_forward_a, !(adapt_req_valid_o && prof_req_valid_o))
+  `KS_ASSERT(adapt_window_range_a,
+             32'(adapt_cfg_q.window) >= WindowMin && 32'(adapt_cfg_q.window) <= WindowMax)
+  `KS_ASSERT(adapt_clear_pulse_a, adapt_clear_o |=> !adapt_clear_o)
+  `KS_ASSERT(adapt_clear_ready_a, adapt_clear_o |-> pready_o)
+  `KS_ASSERT_KNOWN(adapt_clear_known_a, adapt_clear_o)
 
   // Check the error log inputs
   `KS_ASSERT_KNOWN(err_valid_known_a, err_valid_i)

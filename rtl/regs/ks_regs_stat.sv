@@ -35,7 +35,10 @@ module ks_regs_stat
   localparam int unsigned RefreshRetIdx = RefreshRdIdx + 1;
   localparam int unsigned RefreshLostIdx = RefreshRdIdx + 2;
   localparam int unsigned ErasesIdx = RefreshRdIdx + 3;
-  localparam int unsigned NumCounters = ErasesIdx + 1;
+  localparam int unsigned AdaptFramesIdx = ErasesIdx + 1;
+  localparam int unsigned AdaptDroppedIdx = AdaptFramesIdx + 1;
+  localparam int unsigned AdaptUpdatesIdx = AdaptFramesIdx + 2;
+  localparam int unsigned NumCounters = AdaptUpdatesIdx + 1;
   localparam int unsigned IncW = CorrW;
   localparam int unsigned IndexW = $clog2(NumCounters);
 
@@ -44,7 +47,7 @@ module ks_regs_stat
     return AddrStatReads + ApbAddrW'(4 * (index - ReadsIdx));
   endfunction
 
-  // Address of a health counter
+  // Address of a health or adaptation counter
   function automatic logic [ApbAddrW-1:0] health_addr(int unsigned index);
     return AddrStatRefreshRd + ApbAddrW'(4 * (index - RefreshRdIdx));
   endfunction
@@ -88,6 +91,9 @@ module ks_regs_stat
     inc[RefreshRetIdx] = IncW'(stat_q.refresh && stat_q.refresh_reason == ReasonRetention);
     inc[RefreshLostIdx] = IncW'(stat_q.refresh_lost);
     inc[ErasesIdx] = IncW'(stat_q.erase);
+    inc[AdaptFramesIdx] = IncW'(stat_q.adapt.added);
+    inc[AdaptDroppedIdx] = IncW'(stat_q.adapt.dropped);
+    inc[AdaptUpdatesIdx] = IncW'(stat_q.adapt.update);
   end
 
   // Add and saturate, with the clear winning
@@ -133,7 +139,7 @@ module ks_regs_stat
     end else if (addr_i >= AddrStatProgCplBase &&
                  addr_i < AddrStatProgCplBase + ApbAddrW'(4 * NumProgStatus)) begin
       index = IndexW'(ProgBase) + IndexW'((addr_i - AddrStatProgCplBase) >> 2);
-    end else if (addr_i >= AddrStatRefreshRd && addr_i <= AddrStatErases) begin
+    end else if (addr_i >= AddrStatRefreshRd && addr_i <= AddrStatAdaptUpdates) begin
       index = IndexW'(RefreshRdIdx) + IndexW'((addr_i - AddrStatRefreshRd) >> 2);
     end else begin
       mapped_o = 1'b0;
@@ -150,7 +156,7 @@ module ks_regs_stat
   `KS_ASSERT_KNOWN(stat_known_a, {stat_i.cpl, stat_i.read, stat_i.soft_read, stat_i.hard_dec,
                                   stat_i.soft_dec, stat_i.rebuild, stat_i.tracker_hit,
                                   stat_i.tracker_miss, stat_i.read_timeout, stat_i.prog_cpl,
-                                  stat_i.refresh, stat_i.refresh_lost, stat_i.erase})
+                                  stat_i.refresh, stat_i.refresh_lost, stat_i.erase, stat_i.adapt})
   `KS_ASSERT_KNOWN(clear_known_a, clear_i)
   `KS_ASSERT_INIT(
       g_map_check, AddrStatSoftReads == counter_addr(SoftReadsIdx
@@ -162,6 +168,9 @@ module ks_regs_stat
       TimeoutsIdx))
   `KS_ASSERT_INIT(g_health_map_check, AddrStatRefreshRet == health_addr(RefreshRetIdx
                   ) && AddrStatRefreshLost == health_addr(RefreshLostIdx
-                  ) && AddrStatErases == health_addr(ErasesIdx))
+                  ) && AddrStatErases == health_addr(ErasesIdx
+                  ) && AddrStatAdaptFrames == health_addr(AdaptFramesIdx
+                  ) && AddrStatAdaptDropped == health_addr(AdaptDroppedIdx
+                  ) && AddrStatAdaptUpdates == health_addr(AdaptUpdatesIdx))
 
 endmodule

@@ -49,7 +49,10 @@ module ks_soft_dec
 
     output logic          pay_valid_o,
     input  logic          pay_ready_i,
-    output payload_beat_t pay_o
+    output payload_beat_t pay_o,
+
+    // Payload credit, looked at only before a converged frame's first beat
+    input logic pay_credit_i
 );
 
   localparam int unsigned MaxSplit = max_split(MAX_Z, LANES);
@@ -129,6 +132,8 @@ module ks_soft_dec
   logic [SyndW-1:0] final_weight_q;
   logic [CorrW-1:0] corrected_q;
   logic res_valid_q;
+  logic res_take;
+  logic pay_wait_q;
   logic llr_req_valid_q;
   logic llr_wait_q;
   logic llr_got_q;
@@ -144,7 +149,8 @@ module ks_soft_dec
   assign load_start = state_q == StFetch && list_ready && llr_got_q;
   assign core_start = state_q == StLoad && loaded_q && idle_core && !flush_q;
   assign seq_syndrome = cfg_q.max_iter == '0;
-  assign pay_start = state_q == StResult && res_ready_i && converged_q;
+  assign res_take = state_q == StResult && res_ready_i;
+  assign pay_start = pay_credit_i && ((res_take && converged_q) || pay_wait_q);
 
   // Frame sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,6 +167,7 @@ module ks_soft_dec
       final_weight_q <= '0;
       corrected_q <= '0;
       res_valid_q <= 1'b0;
+      pay_wait_q <= 1'b0;
       llr_req_valid_q <= 1'b0;
       llr_wait_q <= 1'b0;
       llr_got_q <= 1'b0;
@@ -256,9 +263,13 @@ module ks_soft_dec
           if (res_ready_i) begin
             res_valid_q <= 1'b0;
             state_q <= converged_q ? StUnload : StIdle;
+            pay_wait_q <= converged_q && !pay_credit_i;
           end
         end
         StUnload: begin
+          if (pay_start) begin
+            pay_wait_q <= 1'b0;
+          end
           if (pay_done) begin
             state_q <= StIdle;
           end
@@ -589,7 +600,7 @@ module ks_soft_dec
   logic [AppAddrW-1:0] app_raddr_q;
 
   assign unload_phase = state_q == StUnload;
-  assign unload_next_phase = pay_start || (unload_phase && !pay_done);
+  assign unload_next_phase = (res_take && converged_q) || (unload_phase && !pay_done);
   assign app_we = load_app_we || write_app_we;
   assign app_wdata = load_app_wdata | write_app_wdata;
   assign app_re = unload_phase ? unload_re : read_app_re;
@@ -680,6 +691,12 @@ module ks_soft_dec
   `KS_ASSERT(fifo_room_a, fifo_push |-> fifo_room)
   `KS_ASSERT(fifo_bound_a, 32'(fifo_count) <= FifoDepth)
   `KS_ASSERT(payload_after_result_a, pay_valid_o |-> state_q == StUnload)
+
+  // The credit holds only the start of a payload, never a payload mid-frame
+  `KS_ASSERT(credit_wait_start_a, !$past(pay_wait_q) && pay_wait_q |-> $past
+                                  (res_take && converged_q))
+  `KS_ASSERT(credit_wait_idle_a, pay_wait_q |-> state_q == StUnload && !unload_busy && !pay_valid_o)
+  `KS_ASSERT(credit_start_once_a, pay_start |=> !pay_wait_q)
   `KS_ASSERT(frees_before_idle_a, disp_ready_o |-> !load_busy)
 
   // A frame is reported decoded only after a clean iteration or a zero syndrome
