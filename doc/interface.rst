@@ -1771,7 +1771,7 @@ frame's add follows this timeline, which the reference model may use exactly.
    * - v + 17 + 4k
      - Uncontended, the profile unit takes set write k (k = 0 for the first profile of the group) in this cycle, writes its entries in cycle v + 20 + 4k, and a set read whose handshake comes in v + 21 + 4k or later returns the new set
    * - One cycle after the last set write is taken
-     - The decay write of the key's line; at v + 17 when the group has no profile. The bins are free from the next cycle
+     - The decay write of the key's line; at v + 17 when the group has no profile. ``UPDATE`` reads 0 and the bins are free from the next cycle
 
 A bin read that is waiting is served before an add that could start in the
 same cycle, which can delay the add by one cycle. At the profile unit a set
@@ -2387,7 +2387,7 @@ cycle, from the handshake cycle on, in which ``pay_credit_i`` is high, and it
 does not look at the credit again until the next frame's result. The credit
 therefore delays only the first beat of a payload and never holds a payload
 mid-frame, which the decoder asserts. With the credit held high the decoder
-behaves as without it, and the unit testbench ties it high.
+behaves as without it.
 
 The decoding rule below is exact. All values are two's complement integers.
 
@@ -3196,7 +3196,7 @@ the key as address.
    * - ``busy_o``
      - out
      - 1
-     - From u + 1 until ``done_o``
+     - From u + 1 until ``done_o``. ``ADAPT_STATUS.UPDATE`` is set from u + 1 through the decay write
 
 The arithmetic of `Update rule`_ is pipelined over the twelve cycles from u:
 the differences n0_i, the class sums, 18 logarithms of up to 27-bit arguments
