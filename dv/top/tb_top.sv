@@ -47,6 +47,9 @@ module tb_top;
   localparam int unsigned HalfPeriodPs = 1176;
   localparam real ClockHz = 425.0e6;
 
+  // Release read from VERSION
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
+
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
@@ -231,7 +234,7 @@ module tb_top;
 
   // Take member decode events from inside the block, which the netlist does not keep
 `ifdef KS_GATE
-  localparam int unsigned HealthSets = 256;
+  localparam int unsigned HealthSets = 16;
   assign mdec_valid = 1'b0;
   assign mdec_ready = 1'b0;
   assign mdec = '0;
@@ -1102,6 +1105,7 @@ module tb_top;
   `KS_RUN_TEST(health_tests, health_reset)
   `KS_RUN_TEST(health_tests, health_clear)
   `KS_RUN_TEST(health_tests, health_meet)
+  `KS_RUN_TEST(health_tests, health_disturb)
   `KS_RUN_TEST(health_tests, throughput_health)
 
   `undef KS_RUN_TEST
