@@ -230,12 +230,25 @@ module ks_adapt
           last_key: last_key_q
       };
 
-  // Statistics events of this cycle
-  assign stat_o = '{
+  // Register the statistics events, one cycle after they happen. The update
+  // start depends on the live window and drives the line capture of the
+  // update engine, so straight to a port it leaves the port too little of
+  // the cycle.
+  adapt_stat_t stat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_q <= '0;
+    end else begin
+      stat_q <= '{
           added: added,
           dropped: queue_drop + AdaptDropW'(frame_drop),
           update: upd_start
       };
+    end
+  end
+
+  assign stat_o = stat_q;
 
   // Controls
   `KS_ASSERT(clear_not_in_sweep_a, clear_i |-> !status_o.sweep_busy)
