@@ -19,13 +19,33 @@ module ks_adapt_count
     output frame_counts_t counts_o
 );
 
-  // Register stages inside each population count
-  localparam int unsigned CountPipe = 2;
+  // Each count is a tree of full adders in which every node adds its two
+  // children and one more input bit as the carry in, so the tree needs no
+  // half adders. The lower half of the bits are the leaves, level l takes its
+  // carries from bit BeatW - (BeatW >> l) on, and the last bit is added after
+  // the top level.
+  localparam int unsigned NumCounts = 2 * NumSoftIndex;
+  localparam int unsigned TreeLevels = $clog2(BeatW);
+  localparam int unsigned Leaves = BeatW / 2;
+  localparam int unsigned SplitLevel = TreeLevels / 2;
+  localparam int unsigned LateBase = BeatW - (BeatW >> (SplitLevel + 1));
+  localparam int unsigned LateBits = BeatW - LateBase;
 
-  // Select the payload bits of each soft index
+  function automatic int unsigned carry_base(int unsigned level);
+    return BeatW - (BeatW >> level);
+  endfunction
+
+  function automatic int unsigned total_bits(beat_count_t [NumSoftIndex-1:0] bits);
+    int unsigned total = 0;
+    for (int i = 0; i < NumSoftIndex; i++) begin
+      total += 32'(bits[i]);
+    end
+    return total;
+  endfunction
+
+  // Select the payload bits of each soft index, and those decoded as 1
   beat_t payload;
-  beat_t [NumSoftIndex-1:0] index_bits;
-  beat_t [NumSoftIndex-1:0] index_ones;
+  beat_t [NumCounts-1:0] select;
 
   for (genvar j = 0; j < BeatW; j++) begin : g_bit
     logic [SoftIndexW-1:0] index;
@@ -36,35 +56,77 @@ module ks_adapt_count
     end
 
     for (genvar i = 0; i < NumSoftIndex; i++) begin : g_index
-      assign index_bits[i][j] = payload[j] && index == SoftIndexW'(i);
-      assign index_ones[i][j] = index_bits[i][j] && beat_data_i[j];
+      assign select[i][j] = payload[j] && index == SoftIndexW'(i);
+      assign select[NumSoftIndex+i][j] = select[i][j] && beat_data_i[j];
     end
   end
 
-  // Count each selection over two register stages
-  beat_counts_t beat_counts;
+  // Count each selection, with registers after level SplitLevel and at the end
+  beat_count_t [NumCounts-1:0] beat_count;
 
-  for (genvar i = 0; i < NumSoftIndex; i++) begin : g_count
-    ks_popcount #(
-        .WIDTH(BeatW),
-        .PIPE (CountPipe)
-    ) u_bits (
-        .clk_i  (clk_i),
-        .data_i (index_bits[i]),
-        .count_o(beat_counts.bits[i])
-    );
+  for (genvar c = 0; c < NumCounts; c++) begin : g_count
+    logic [LateBits-1:0] late_q;
+    beat_count_t count_q;
 
-    ks_popcount #(
-        .WIDTH(BeatW),
-        .PIPE (CountPipe)
-    ) u_ones (
-        .clk_i  (clk_i),
-        .data_i (index_ones[i]),
-        .count_o(beat_counts.ones[i])
-    );
+    always_ff @(posedge clk_i) begin
+      late_q <= select[c][BeatW-1:LateBase];
+    end
+
+    for (genvar l = 0; l < TreeLevels; l++) begin : g_level
+      localparam int unsigned Nodes = Leaves >> l;
+      localparam int unsigned Width = l + 1;
+
+      logic [Nodes-1:0][Width-1:0] node;
+      logic [Nodes-1:0][Width-1:0] node_out;
+
+      if (l == 0) begin : g_leaf
+        assign node = select[c][Leaves-1:0];
+      end else begin : g_add
+        for (genvar n = 0; n < Nodes; n++) begin : g_node
+          logic [Width-2:0] left;
+          logic [Width-2:0] right;
+          logic [Width-1:0] carry;
+
+          assign left  = g_level[l-1].node_out[2*n];
+          assign right = g_level[l-1].node_out[2*n+1];
+
+          if (l <= SplitLevel) begin : g_early
+            assign carry[0] = select[c][carry_base(l)+n];
+          end else begin : g_late
+            assign carry[0] = late_q[carry_base(l)+n-LateBase];
+          end
+
+          for (genvar k = 0; k < Width - 1; k++) begin : g_full_adder
+            assign node[n][k] = left[k] ^ right[k] ^ carry[k];
+            assign carry[k+1] = left[k] & right[k] | carry[k] & (left[k] ^ right[k]);
+          end
+          assign node[n][Width-1] = carry[Width-1];
+        end
+      end
+
+      if (l == SplitLevel) begin : g_stage
+        always_ff @(posedge clk_i) begin
+          node_out <= node;
+        end
+      end else begin : g_pass
+        assign node_out = node;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      count_q <= BeatCountW'(g_level[TreeLevels-1].node_out[0]) + BeatCountW'(late_q[LateBits-1]);
+    end
+
+    assign beat_count[c] = count_q;
   end
 
+  beat_counts_t beat_counts;
+
+  assign beat_counts = beat_count;
+
   // Follow the beat through the count stages
+  localparam int unsigned CountPipe = 2;
+
   logic [CountPipe-1:0] valid_q;
   logic [CountPipe-1:0] last_q;
 
@@ -114,6 +176,8 @@ module ks_adapt_count
   assign done_valid_o = done_q;
   assign counts_o = counts_q;
 
+  `KS_ASSERT_INIT(tree_check, BeatW == (1 << TreeLevels))
+
   // Checks
   `KS_ASSERT(bits_bound_a, beat_valid_i |-> 32'(beat_bits_i) <= BeatW && beat_bits_i != '0)
   for (genvar i = 0; i < NumSoftIndex; i++) begin : g_check
@@ -121,6 +185,8 @@ module ks_adapt_count
     `KS_ASSERT(no_wrap_a,
                count_valid |-> 32'(base.bits[i]) + 32'(beat_counts.bits[i]) < (1 << FrameCountW))
   end
+  `KS_ASSERT(index_total_a, count_valid |-> total_bits(beat_counts.bits) == 32'($past(beat_bits_i,
+                                                                                      CountPipe)))
   `KS_ASSERT_KNOWN(done_known_a, done_valid_o)
   `KS_ASSERT_KNOWN(counts_known_a, done_valid_o ? counts_o : '0)
 
