@@ -3,7 +3,6 @@ rtl/ks_pkg.sv
 rtl/lib/ks_ram_sp.sv
 rtl/lib/ks_ram_1r1w.sv
 rtl/lib/ks_fifo.sv
-rtl/lib/ks_popcount.sv
 rtl/adapt/ks_adapt_pkg.sv
 rtl/adapt/ks_adapt_frame.sv
 rtl/adapt/ks_adapt_count.sv
