@@ -112,7 +112,6 @@ module ks_adapt_bins
   logic [BinAddrW-1:0] stage_addr_q;
   logic rsp_valid_q;
   reg_rsp_t rsp_d, rsp_q;
-  bin_line_t read_line;
 
   // RAM port
   logic ram_req;
@@ -151,7 +150,7 @@ module ks_adapt_bins
     ram_addr = key_q;
     ram_wdata = line_q;
 
-    // Latch a clear until the bins are free, and ignore it while one waits or runs
+    // Hold a clear until the bins are free. A clear while one waits or runs is ignored.
     if (clear_i && !sweep_q) begin
       sweep_d = 1'b1;
     end
@@ -211,7 +210,7 @@ module ks_adapt_bins
     endcase
   end
 
-  // Split the line into halves for the total
+  // Hold the frame and the new line, and sum each half for the total
   always_ff @(posedge clk_i) begin
     if (take_add) begin
       counts_q <= add_counts_i;
@@ -296,15 +295,13 @@ module ks_adapt_bins
   end
 
   // Select the count of the read
-  assign read_line = ram_rdata;
-
   always_comb begin
     rsp_d = '0;
     unique case (stage_kind_q)
       RspAddr:  rsp_d.rdata = 32'(stage_addr_q);
       RspData: begin
-        rsp_d.rdata = stage_select_q.ones ? 32'(read_line.ones[stage_select_q.index]) :
-            32'(read_line.bits[stage_select_q.index]);
+        rsp_d.rdata = stage_select_q.ones ? 32'(ram_rdata.ones[stage_select_q.index]) :
+            32'(ram_rdata.bits[stage_select_q.index]);
       end
       RspWrite: rsp_d.rdata = '0;
       default:  rsp_d.error = 1'b1;
