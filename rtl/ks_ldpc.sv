@@ -716,18 +716,52 @@ module ks_ldpc
       .pay_credit_i      (adapt_credit)
   );
 
-  // LLR adaptation unit: until it is built the block answers as a unit that
-  // stays disabled, never asked for a bin read
-  assign adapt_status = '0;
-  assign adapt_stat = '0;
-  assign adapt_rsp_valid = 1'b0;
-  assign adapt_rsp = '0;
-  assign adapt_wr_valid = 1'b0;
-  assign adapt_wr = '0;
-  assign adapt_credit = 1'b1;
+  // LLR adaptation unit, on taps of the soft decoder and the verdicts
+  adapt_disp_t adapt_disp;
+  adapt_row_t adapt_row;
+  adapt_verdict_t adapt_verd;
 
-  logic unused_adapt;
-  assign unused_adapt = ^{adapt_cfg, adapt_clear, adapt_req_valid, adapt_req, adapt_wr_ready};
+  assign adapt_disp = '{
+          tag: '{ctx: sdisp.ctx},
+          profile: sdisp.profile,
+          page_type: sdisp.page_type,
+          bucket: sdisp.bucket,
+          seven: sdisp.strobes == StrobeW'(7)
+      };
+  assign adapt_row = '{plane: rd_req[SoftReader].plane, beat: rd_req[SoftReader].beat};
+  assign adapt_verd = '{tag: '{ctx: verd.ctx}, pass: verd.crc_ok && verd.write_ok};
+
+  ks_adapt #(
+      .HOST_CTX(HOST_CTX),
+      .MAX_Z   (MAX_Z)
+  ) u_adapt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (adapt_cfg),
+      .clear_i         (adapt_clear),
+      .status_o        (adapt_status),
+      .stat_o          (adapt_stat),
+      .reg_req_valid_i (adapt_req_valid),
+      .reg_req_i       (adapt_req),
+      .reg_rsp_valid_o (adapt_rsp_valid),
+      .reg_rsp_o       (adapt_rsp),
+      .disp_valid_i    (sdisp_valid && sdisp_ready),
+      .disp_i          (adapt_disp),
+      .res_valid_i     (sres_valid && sres_ready),
+      .res_converged_i (sres.converged),
+      .row_valid_i     (rd_req_valid[SoftReader] && rd_req_ready[SoftReader]),
+      .row_i           (adapt_row),
+      .row_data_valid_i(rd_data_valid[SoftReader]),
+      .row_data_i      (rd_data[SoftReader]),
+      .pay_valid_i     (pay_valid[SoftSrc] && pay_ready[SoftSrc]),
+      .pay_i           (pay[SoftSrc]),
+      .verd_valid_i    (verd_valid && verd_ready),
+      .verd_i          (adapt_verd),
+      .credit_o        (adapt_credit),
+      .wr_valid_o      (adapt_wr_valid),
+      .wr_ready_i      (adapt_wr_ready),
+      .wr_o            (adapt_wr)
+  );
 
   ks_stripe #(
       .HOST_CTX  (HOST_CTX),

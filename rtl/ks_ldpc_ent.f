@@ -27,6 +27,13 @@ rtl/staging/ks_staging_input.sv
 rtl/staging/ks_staging_pool.sv
 rtl/staging/ks_staging.sv
 rtl/tracker/ks_tracker.sv
+rtl/adapt/ks_adapt_pkg.sv
+rtl/adapt/ks_adapt_frame.sv
+rtl/adapt/ks_adapt_count.sv
+rtl/adapt/ks_adapt_queue.sv
+rtl/adapt/ks_adapt_bins.sv
+rtl/adapt/ks_adapt_update.sv
+rtl/adapt/ks_adapt.sv
 rtl/health/ks_health_pkg.sv
 rtl/health/ks_health_sets.sv
 rtl/health/ks_health_way_select.sv

@@ -39,8 +39,6 @@ module ks_adapt_bins
   localparam int unsigned TotalW = BinW + SoftIndexW;
   localparam int unsigned HalfIndex = NumSoftIndex / 2;
   localparam int unsigned BinAddrW = AdaptKeyW + SoftIndexW + 1;
-  localparam logic [ApbAddrW-1:0] AddrAdaptBinAddr = 12'h1A0;
-  localparam logic [ApbAddrW-1:0] AddrAdaptBinData = 12'h1A4;
   localparam logic [AdaptKeyW-1:0] LastLine = AdaptKeyW'(NumLines - 1);
 
   typedef enum logic [2:0] {
