@@ -148,6 +148,19 @@ module ks_ldpc
   stat_evt_t stat_d;
   stat_evt_t stat_q;
 
+  // LLR adaptation settings, window, set writes and payload credit
+  adapt_cfg_t adapt_cfg;
+  logic adapt_clear;
+  adapt_status_t adapt_status;
+  adapt_stat_t adapt_stat;
+  logic adapt_req_valid;
+  reg_req_t adapt_req;
+  logic adapt_rsp_valid;
+  reg_rsp_t adapt_rsp;
+  logic adapt_wr_valid, adapt_wr_ready;
+  llr_write_t adapt_wr;
+  logic adapt_credit;
+
   // Register window of the profile unit
   logic prof_req_valid;
   reg_req_t prof_req;
@@ -335,6 +348,7 @@ module ks_ldpc
     stat_d.refresh_reason = refresh_o.reason;
     stat_d.refresh_lost = refresh_lost;
     stat_d.erase = erase_fire;
+    stat_d.adapt = adapt_stat;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -354,40 +368,47 @@ module ks_ldpc
       .NUM_SLOTS   (NUM_SLOTS),
       .NUM_DIES    (NUM_DIES)
   ) u_regs (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .paddr_i         (paddr_i),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .cfg_o           (cfg),
-      .soft_cfg_o      (soft_cfg),
-      .rec_cfg_o       (rec_cfg),
-      .trk_cfg_o       (trk_cfg),
-      .trk_clear_o     (trk_clear),
-      .status_i        (status),
-      .trk_busy_i      (trk_busy),
-      .stat_i          (stat_q),
-      .prof_req_valid_o(prof_req_valid),
-      .prof_req_o      (prof_req),
-      .prof_rsp_valid_i(prof_rsp_valid),
-      .prof_rsp_i      (prof_rsp),
-      .err_valid_i     (err_valid),
-      .err_i           (err),
-      .health_cfg_o    (health_cfg),
-      .health_clear_o  (health_clear),
-      .health_status_i (health_status),
-      .walk_busy_i     (walk_busy),
-      .erase_valid_o   (erase_valid),
-      .erase_ready_i   (erase_ready),
-      .erase_o         (erase),
-      .irq_o           (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .paddr_i          (paddr_i),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .cfg_o            (cfg),
+      .soft_cfg_o       (soft_cfg),
+      .rec_cfg_o        (rec_cfg),
+      .trk_cfg_o        (trk_cfg),
+      .trk_clear_o      (trk_clear),
+      .status_i         (status),
+      .trk_busy_i       (trk_busy),
+      .stat_i           (stat_q),
+      .adapt_cfg_o      (adapt_cfg),
+      .adapt_clear_o    (adapt_clear),
+      .adapt_status_i   (adapt_status),
+      .adapt_req_valid_o(adapt_req_valid),
+      .adapt_req_o      (adapt_req),
+      .adapt_rsp_valid_i(adapt_rsp_valid),
+      .adapt_rsp_i      (adapt_rsp),
+      .prof_req_valid_o (prof_req_valid),
+      .prof_req_o       (prof_req),
+      .prof_rsp_valid_i (prof_rsp_valid),
+      .prof_rsp_i       (prof_rsp),
+      .err_valid_i      (err_valid),
+      .err_i            (err),
+      .health_cfg_o     (health_cfg),
+      .health_clear_o   (health_clear),
+      .health_status_i  (health_status),
+      .walk_busy_i      (walk_busy),
+      .erase_valid_o    (erase_valid),
+      .erase_ready_i    (erase_ready),
+      .erase_o          (erase),
+      .irq_o            (irq_o)
   );
 
   ks_profile #(
@@ -433,6 +454,10 @@ module ks_ldpc
       .llr_req_i          (llr_req),
       .llr_rsp_valid_o    (llr_rsp_valid),
       .llr_rsp_o          (llr_rsp),
+      .llr_wr_valid_i     (adapt_wr_valid),
+      .llr_wr_ready_o     (adapt_wr_ready),
+      .llr_wr_i           (adapt_wr),
+      .llr_wr_allow_i     (adapt_cfg.mask),
       .inval_valid_o      (inval_valid),
       .inval_profile_o    (inval_profile),
       .err_valid_o        (err_valid[2]),
@@ -687,7 +712,55 @@ module ks_ldpc
       .res_o             (sres),
       .pay_valid_o       (pay_valid[SoftSrc]),
       .pay_ready_i       (pay_ready[SoftSrc]),
-      .pay_o             (pay[SoftSrc])
+      .pay_o             (pay[SoftSrc]),
+      .pay_credit_i      (adapt_credit)
+  );
+
+  // LLR adaptation unit, on taps of the soft decoder and the verdicts
+  adapt_disp_t adapt_disp;
+  adapt_row_t adapt_row;
+  adapt_verdict_t adapt_verd;
+
+  assign adapt_disp = '{
+          tag: '{ctx: sdisp.ctx},
+          profile: sdisp.profile,
+          page_type: sdisp.page_type,
+          bucket: sdisp.bucket,
+          seven: sdisp.strobes == StrobeW'(7)
+      };
+  assign adapt_row = '{plane: rd_req[SoftReader].plane, beat: rd_req[SoftReader].beat};
+  assign adapt_verd = '{tag: '{ctx: verd.ctx}, pass: verd.crc_ok && verd.write_ok};
+
+  ks_adapt #(
+      .HOST_CTX(HOST_CTX),
+      .MAX_Z   (MAX_Z)
+  ) u_adapt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (adapt_cfg),
+      .clear_i         (adapt_clear),
+      .status_o        (adapt_status),
+      .stat_o          (adapt_stat),
+      .reg_req_valid_i (adapt_req_valid),
+      .reg_req_i       (adapt_req),
+      .reg_rsp_valid_o (adapt_rsp_valid),
+      .reg_rsp_o       (adapt_rsp),
+      .disp_valid_i    (sdisp_valid && sdisp_ready),
+      .disp_i          (adapt_disp),
+      .res_valid_i     (sres_valid && sres_ready),
+      .res_converged_i (sres.converged),
+      .row_valid_i     (rd_req_valid[SoftReader] && rd_req_ready[SoftReader]),
+      .row_i           (adapt_row),
+      .row_data_valid_i(rd_data_valid[SoftReader]),
+      .row_data_i      (rd_data[SoftReader]),
+      .pay_valid_i     (pay_valid[SoftSrc] && pay_ready[SoftSrc]),
+      .pay_i           (pay[SoftSrc]),
+      .verd_valid_i    (verd_valid && verd_ready),
+      .verd_i          (adapt_verd),
+      .credit_o        (adapt_credit),
+      .wr_valid_o      (adapt_wr_valid),
+      .wr_ready_i      (adapt_wr_ready),
+      .wr_o            (adapt_wr)
   );
 
   ks_stripe #(

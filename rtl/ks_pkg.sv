@@ -91,6 +91,21 @@ package ks_pkg;
   localparam int unsigned EraseQueueDepth = 8;
   localparam int unsigned HealthLostW = 13;
 
+  // LLR adaptation
+  localparam int unsigned MediaGroupW = 2;
+  localparam int unsigned NumSoftIndex = 1 << SoftIndexW;
+  localparam int unsigned AdaptKeyW = MediaGroupW + PageTypeW + BucketW + 1;
+  localparam int unsigned BinW = 24;
+  localparam int unsigned FrameCountW = 16;
+  localparam int unsigned AdaptQueueDepth = 4;
+  localparam int unsigned AdaptQueueW = $clog2(AdaptQueueDepth + 1);
+  localparam int unsigned WindowW = 5;
+  localparam int unsigned WindowMin = 12;
+  localparam int unsigned WindowMax = 22;
+  localparam int unsigned MinCountW = 20;
+  localparam int unsigned GainW = 8;
+  localparam int unsigned AdaptDropW = 3;
+
   // Fields of every AXI burst
   localparam logic [2:0] AxiBeatSize = 3'd5;
   localparam logic [1:0] AxiIncr = 2'b01;
@@ -140,6 +155,15 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrHealthTermW = 12'h0E8;
   localparam logic [ApbAddrW-1:0] AddrHealthErase = 12'h0EC;
   localparam logic [ApbAddrW-1:0] AddrRetryTable = 12'h100;
+  localparam logic [ApbAddrW-1:0] AddrAdaptCtrl = 12'h180;
+  localparam logic [ApbAddrW-1:0] AddrAdaptStatus = 12'h184;
+  localparam logic [ApbAddrW-1:0] AddrAdaptMask = 12'h188;
+  localparam logic [ApbAddrW-1:0] AddrAdaptGroups = 12'h18C;
+  localparam logic [ApbAddrW-1:0] AddrAdaptWindow = 12'h190;
+  localparam logic [ApbAddrW-1:0] AddrAdaptMin = 12'h194;
+  localparam logic [ApbAddrW-1:0] AddrAdaptGain = 12'h198;
+  localparam logic [ApbAddrW-1:0] AddrAdaptBinAddr = 12'h1A0;
+  localparam logic [ApbAddrW-1:0] AddrAdaptBinData = 12'h1A4;
   localparam logic [ApbAddrW-1:0] AddrErrlogData = 12'h200;
   localparam logic [ApbAddrW-1:0] AddrErrlogStatus = 12'h204;
   localparam logic [ApbAddrW-1:0] AddrStatCplBase = 12'h300;
@@ -159,6 +183,9 @@ package ks_pkg;
   localparam logic [ApbAddrW-1:0] AddrStatRefreshRet = 12'h384;
   localparam logic [ApbAddrW-1:0] AddrStatRefreshLost = 12'h388;
   localparam logic [ApbAddrW-1:0] AddrStatErases = 12'h38C;
+  localparam logic [ApbAddrW-1:0] AddrStatAdaptFrames = 12'h390;
+  localparam logic [ApbAddrW-1:0] AddrStatAdaptDropped = 12'h394;
+  localparam logic [ApbAddrW-1:0] AddrStatAdaptUpdates = 12'h398;
   localparam logic [ApbAddrW-1:0] AddrStatClear = 12'h3F0;
 
   typedef logic [TagW-1:0] tag_t;
@@ -703,6 +730,85 @@ package ks_pkg;
     sense_count_t floor_max;
   } health_status_t;
 
+  // LLR adaptation: channel key, bit order {group, page type, bucket, seven}
+  typedef logic [MediaGroupW-1:0] media_group_t;
+  typedef logic [BinW-1:0] bin_t;
+  typedef logic [FrameCountW-1:0] frame_count_t;
+
+  typedef struct packed {
+    media_group_t group;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+    logic seven;
+  } adapt_key_t;
+
+  // Frame tag: a context has at most one soft frame between dispatch and verdict
+  typedef struct packed {ctx_t ctx;} adapt_tag_t;
+
+  // Dispatch tap, from the soft decoder's dispatch handshake
+  typedef struct packed {
+    adapt_tag_t tag;
+    profile_t profile;
+    logic [PageTypeW-1:0] page_type;
+    logic [BucketW-1:0] bucket;
+    logic seven;
+  } adapt_disp_t;
+
+  // Staging read tap: the row and bit-plane of a soft decoder read request
+  typedef struct packed {
+    logic [1:0] plane;
+    logic [BeatIndexW-1:0] beat;
+  } adapt_row_t;
+
+  // Verdict tap, from the post-decode verdict handshake
+  typedef struct packed {
+    adapt_tag_t tag;
+    logic pass;
+  } adapt_verdict_t;
+
+  // Counts of one frame or one key: bits of each soft index, and those decoded as 1
+  typedef struct packed {
+    frame_count_t [NumSoftIndex-1:0] ones;
+    frame_count_t [NumSoftIndex-1:0] bits;
+  } frame_counts_t;
+
+  typedef struct packed {
+    bin_t [NumSoftIndex-1:0] ones;
+    bin_t [NumSoftIndex-1:0] bits;
+  } bin_line_t;
+
+  // Whole-set write of the LLR table; entries with a clear mask bit keep their value
+  typedef struct packed {
+    llr_key_t key;
+    llr_set_t set;
+    logic [NumSoftIndex-1:0] mask;
+  } llr_write_t;
+
+  // LLR adaptation settings
+  typedef struct packed {
+    logic enable;
+    logic decay_clear;
+    logic [NumProfiles-1:0] mask;
+    media_group_t [NumProfiles-1:0] group;
+    logic [WindowW-1:0] window;
+    logic [MinCountW-1:0] min_count;
+    logic [GainW-1:0] gain;
+  } adapt_cfg_t;
+
+  typedef struct packed {
+    logic sweep_busy;
+    logic update_busy;
+    logic [AdaptQueueW-1:0] queued;
+    logic [AdaptKeyW-1:0] last_key;
+  } adapt_status_t;
+
+  // Frames added, frames dropped and updates made in one cycle
+  typedef struct packed {
+    logic added;
+    logic [AdaptDropW-1:0] dropped;
+    logic update;
+  } adapt_stat_t;
+
   // Statistics events of one cycle
   typedef struct packed {
     logic cpl;
@@ -724,6 +830,7 @@ package ks_pkg;
     refresh_reason_e refresh_reason;
     logic [HealthLostW-1:0] refresh_lost;
     logic erase;
+    adapt_stat_t adapt;
   } stat_evt_t;
 
   // Decode statistics from recovery, one decode result a cycle at most

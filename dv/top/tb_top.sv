@@ -48,7 +48,7 @@ module tb_top;
   localparam real ClockHz = 425.0e6;
 
   // Release read from VERSION
-  localparam logic [31:0] VersionValue = 32'h0001_0002;
+  localparam logic [31:0] VersionValue = 32'h0001_0003;
 
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
