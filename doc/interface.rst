@@ -2976,7 +2976,7 @@ handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
    * - ``stat_o``
      - out
      - ``adapt_stat_t``
-     - Frames added (at the bin write), frames dropped (0 to 5 in a cycle) and updates started, in the cycle they happen
+     - Frames added (at the bin write), frames dropped (0 to 5 in a cycle) and updates started, from flops one cycle after they happen
    * - ``reg_req_valid_i``, ``reg_req_i``
      - in
      - ``reg_req_t``
