@@ -4,7 +4,7 @@ package ks_ref_adapt_pkg;
   import ks_pkg::*;
 
   localparam int unsigned NumKeys = 1 << AdaptKeyW;
-    localparam longint unsigned BinTop = (64'd1 << BinW) - 1;
+  localparam longint unsigned BinTop = (64'd1 << BinW) - 1;
   localparam int ValueLimit = 15;
 
   // Register addresses that the unit answers itself
@@ -101,8 +101,8 @@ package ks_ref_adapt_pkg;
     values = '0;
     mask   = '0;
     for (int i = 0; i < NumSoftIndex; i++) begin
-      values[i] = llr_t'(channel_value(line.bits[i] - line.ones[i], line.ones[i], n0_sum, n1_sum,
-                                       gain));
+      values[i] =
+          llr_t'(channel_value(line.bits[i] - line.ones[i], line.ones[i], n0_sum, n1_sum, gain));
       mask[i] = line.bits[i] >= min_count && (seven || i < NumSoftIndex / 2);
     end
   endfunction
@@ -193,8 +193,7 @@ package ks_ref_adapt_pkg;
   // in [fetch_first, fetch_last] may have used the set before the last update
   // that surely landed before it (-1 for the set before versions[0]) or after
   // any later update whose window starts by fetch_last.
-  function automatic void usable_versions(adapt_window_t versions[$],
-                                          longint unsigned fetch_first,
+  function automatic void usable_versions(adapt_window_t versions[$], longint unsigned fetch_first,
                                           longint unsigned fetch_last, ref int usable[$]);
     int settled = -1;
     usable.delete();
@@ -284,6 +283,7 @@ package ks_ref_adapt_pkg;
     bit rsp_due;
     longint unsigned rsp_at;
     reg_rsp_t rsp_value;
+    bit rsp_read;
     logic [10:0] bin_addr;
     int unsigned served_reads;
     longint unsigned served_delay_max;
@@ -298,6 +298,10 @@ package ks_ref_adapt_pkg;
     bit exp_update_busy_must;
     bit exp_update_busy_may;
     bit exp_sweep;
+    bit exp_rsp_read;
+    bit exp_credit;
+    int unsigned exp_queued;
+    adapt_key_t exp_last_key;
     int unsigned dropped_now;
 
     // Events seen, for the tests' reach checks
@@ -360,6 +364,12 @@ package ks_ref_adapt_pkg;
       dropped_now = 0;
     endfunction
 
+    // Reset, for one cycle of the reset
+    function void reset_cycle();
+      reset();
+      now++;
+    endfunction
+
     function void note(string what);
       problems.push_back($sformatf("[%0d] %s", now, what));
     endfunction
@@ -412,8 +422,15 @@ package ks_ref_adapt_pkg;
         note($sformatf("context %0d started its payload with no queue entry free", cur_ctx));
         return;
       end
-      entries[index] = '{valid: 1'b1, ctx: cur_ctx, key: cur_key, dropped: 1'b0,
-                         counts_done: 1'b0, passed: 1'b0, counts: empty_line()};
+      entries[index] = '{
+          valid: 1'b1,
+          ctx: cur_ctx,
+          key: cur_key,
+          dropped: 1'b0,
+          counts_done: 1'b0,
+          passed: 1'b0,
+          counts: empty_line()
+      };
       cur_has_entry = 1'b1;
       cur_entry = index;
     endfunction
@@ -455,8 +472,8 @@ package ks_ref_adapt_pkg;
     function adapt_verdict_e verdict(adapt_verdict_t verd);
       foreach (entries[i]) begin
         if (!entries[i].valid || entries[i].ctx != verd.tag.ctx || entries[i].passed) continue;
-        if (!entries[i].counts_done) note($sformatf("verdict of context %0d before its counts",
-                                                    verd.tag.ctx));
+        if (!entries[i].counts_done)
+          note($sformatf("verdict of context %0d before its counts", verd.tag.ctx));
         if (entries[i].dropped) begin
           entries[i].valid = 1'b0;
           hit_dropped_verdict++;
@@ -520,8 +537,8 @@ package ks_ref_adapt_pkg;
         return 1'b0;
       end
       foreach (wr.set[i])
-      if (wr.mask[i]) llr[wr.key.profile][{wr.key.page_type, wr.key.bucket, wr.key.seven}][i] =
-          wr.set[i];
+      if (wr.mask[i])
+        llr[wr.key.profile][{wr.key.page_type, wr.key.bucket, wr.key.seven}][i] = wr.set[i];
       return 1'b1;
     endfunction
 
@@ -549,10 +566,16 @@ package ks_ref_adapt_pkg;
     function void cycle(adapt_taps_t taps);
       bit flush_now;
       bit pulse;
+      bit free_now;
+      longint unsigned busy_before;
       exp_added = 1'b0;
       exp_update = 1'b0;
       exp_rsp_valid = 1'b0;
       exp_rsp = '0;
+      exp_rsp_read = 1'b0;
+      exp_credit = credit();
+      exp_queued = held_entries();
+      exp_last_key = last_key;
       dropped_now = 0;
 
       // Finish the sweep
@@ -563,13 +586,16 @@ package ks_ref_adapt_pkg;
       if (add_running && now == add_taken_at + AddWriteLag) begin
         exp_added = 1'b1;
         frames_added++;
-        if (trace) $display("[%0d] model: add of key %0d, line%s", now, add_key,
-                            line_text(key_lines[add_key]));
+        if (trace)
+          $display(
+              "[%0d] model: add of key %0d, line%s", now, add_key, line_text(key_lines[add_key])
+          );
       end
       if (add_running && now == add_taken_at + AddCompareLag) begin
         add_running = 1'b0;
-        if (taps.cfg.enable && !clear_waits &&
-            line_total(key_lines[add_key]) >= (64'd1 << taps.cfg.window)) begin
+        if (taps.cfg.enable && !clear_waits && !(taps.clear && !sweep) && line_total(
+                key_lines[add_key]
+            ) >= (64'd1 << taps.cfg.window)) begin
           exp_update = 1'b1;
           upd_running = 1'b1;
           upd_start = now;
@@ -585,8 +611,8 @@ package ks_ref_adapt_pkg;
             decay_at = upd_done_at + 1;
             busy_until = decay_at;
           end
-          if (trace) $display("[%0d] model: update of key %0d to %0d profiles", now, add_key,
-                              owed.size());
+          if (trace)
+            $display("[%0d] model: update of key %0d to %0d profiles", now, add_key, owed.size());
         end
       end
 
@@ -594,7 +620,7 @@ package ks_ref_adapt_pkg;
       exp_offer = offer_valid && now >= offer_from && owed.size() > 0;
       if (exp_offer) exp_wr = owed[0].wr;
       exp_update_busy_must = upd_running && now > upd_start && !decay_due;
-      exp_update_busy_may = upd_running && now > upd_start || now <= upd_may_until;
+      exp_update_busy_may  = upd_running && now > upd_start || now <= upd_may_until;
       if (decay_due && now == decay_at) begin
         key_lines[upd_key] = decay_line(key_lines[upd_key], taps.cfg.decay_clear);
         decay_due = 1'b0;
@@ -606,8 +632,14 @@ package ks_ref_adapt_pkg;
       if (rsp_due && now == rsp_at) begin
         exp_rsp_valid = 1'b1;
         exp_rsp = rsp_value;
+        exp_rsp_read = rsp_read;
         rsp_due = 1'b0;
       end
+
+      // The pulse cycle still serves a read or an add when the bins are free,
+      // and the sweep starts in the next cycle whatever that cycle served
+      free_now = bins_free(now);
+      busy_before = busy_until;
 
       // Clear and disable
       pulse = taps.clear && !sweep;
@@ -629,8 +661,9 @@ package ks_ref_adapt_pkg;
       // Set write taken
       if (taps.wr_taken) begin
         if (!exp_offer) note("set write taken while none was due");
-        else if (taps.wr.key != exp_wr.key || taps.wr.mask != exp_wr.mask ||
-                 !same_values(taps.wr, exp_wr)) begin
+        else if (taps.wr.key != exp_wr.key || taps.wr.mask != exp_wr.mask || !same_values(
+                taps.wr, exp_wr
+            )) begin
           note($sformatf("set write %s, expected %s", write_text(taps.wr), write_text(exp_wr)));
         end
         if (exp_offer) begin
@@ -656,6 +689,7 @@ package ks_ref_adapt_pkg;
           rsp_due = 1'b1;
           rsp_at = now + RegAnswerLag;
           rsp_value = '0;
+          rsp_read = !taps.reg_req.write;
           if (taps.reg_req.addr == BinAddrReg) begin
             if (taps.reg_req.write) bin_addr = taps.reg_req.wdata[10:0];
             rsp_value.rdata = 32'(bin_addr);
@@ -663,28 +697,20 @@ package ks_ref_adapt_pkg;
         end
       end
 
-      // Sweep start once the bins are free
-      if (clear_waits && now > busy_until) begin
-        clear_waits = 1'b0;
-        sweep_end = now + 1 + SweepLines;
-        busy_until = now + SweepLines;
-        foreach (key_lines[k]) key_lines[k] = empty_line();
-      end
-
       // Serve a waiting read ahead of an add, then take an add
-      if (read_waits && bins_free(now)) begin
+      if (read_waits && free_now) begin
         read_waits = 1'b0;
         rsp_due = 1'b1;
         rsp_at = now + RegAnswerLag;
         rsp_value = '0;
+        rsp_read = 1'b1;
         rsp_value.rdata = 32'(bin_value(bin_addr));
         bin_addr = bin_addr + 1'b1;
         busy_until = now;
         served_reads++;
         if (now - read_since > served_delay_max) served_delay_max = now - read_since;
         if (add_order.size() > 0 && add_offered[0] <= now) hit_read_wait++;
-      end else if (add_order.size() > 0 && add_offered[0] <= now && bins_free(now) && !flush_now)
-          begin
+      end else if (add_order.size() > 0 && add_offered[0] <= now && free_now && !flush_now) begin
         add_entry = add_order.pop_front();
         void'(add_offered.pop_front());
         add_running = 1'b1;
@@ -692,10 +718,19 @@ package ks_ref_adapt_pkg;
         add_key = entries[add_entry].key;
         key_lines[add_key] = add_line(key_lines[add_key], entries[add_entry].counts);
         foreach (key_lines[add_key].bits[i]) begin
-          if (key_lines[add_key].bits[i] == BinTop || key_lines[add_key].ones[i] == BinTop) hit_saturated++;
+          if (key_lines[add_key].bits[i] == BinTop || key_lines[add_key].ones[i] == BinTop)
+            hit_saturated++;
         end
         entries[add_entry].valid = 1'b0;
         busy_until = now + AddCompareLag;
+      end
+
+      // Sweep line 0 in the first free cycle after the pulse
+      if (clear_waits && !pulse && now > busy_before) begin
+        clear_waits = 1'b0;
+        sweep_end   = now + SweepLines;
+        busy_until  = now + SweepLines - 1;
+        foreach (key_lines[k]) key_lines[k] = empty_line();
       end
       now++;
     endfunction
@@ -706,10 +741,18 @@ package ks_ref_adapt_pkg;
     endfunction
 
     function string write_text(llr_write_t wr);
-      string text = $sformatf("profile %0d page %0d bucket %0d seven %0d mask %b values",
-                              wr.key.profile, wr.key.page_type, wr.key.bucket, wr.key.seven,
-                              wr.mask);
-      for (int i = NumSoftIndex - 1; i >= 0; i--) text = {text, $sformatf(" %0d", wr.set[i])};
+      string text = $sformatf(
+          "profile %0d page %0d bucket %0d seven %0d mask %b values",
+          wr.key.profile,
+          wr.key.page_type,
+          wr.key.bucket,
+          wr.key.seven,
+          wr.mask
+      );
+      for (int i = NumSoftIndex - 1; i >= 0; i--) begin
+        int value = int'(wr.set[i]);
+        text = {text, $sformatf(" %0d", value)};
+      end
       return text;
     endfunction
 

@@ -1,0 +1,258 @@
+// Adaptation queue proof harness
+
+module ks_adapt_queue_formal
+  import ks_pkg::*;
+#(
+    parameter int unsigned CTX_BITS = 3
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       open_valid_i,
+    input adapt_tag_t open_tag_i,
+    input adapt_key_t open_key_i,
+
+    input logic          done_valid_i,
+    input frame_counts_t counts_i,
+
+    input logic           verd_valid_i,
+    input adapt_verdict_t verd_i,
+
+    input logic flush_i,
+    input logic add_ready_i
+);
+
+  localparam int unsigned NumTags = 1 << CTX_BITS;
+  localparam int unsigned Depth = AdaptQueueDepth;
+  localparam int unsigned HeldW = $clog2(Depth + 1);
+
+  // Context states as the rules see them at the queue's ports
+  typedef enum logic [1:0] {
+    TagIdle    = 2'd0,
+    TagOpen    = 2'd1,
+    TagDropped = 2'd2,
+    TagPassed  = 2'd3
+  } tag_state_e;
+
+  logic                            add_valid;
+  adapt_key_t                      add_key;
+  frame_counts_t                   add_counts;
+  logic                            room;
+  logic          [AdaptQueueW-1:0] queued;
+  logic          [ AdaptDropW-1:0] drop;
+
+  ks_adapt_queue u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .open_valid_i(open_valid_i),
+      .open_tag_i  (open_tag_i),
+      .open_key_i  (open_key_i),
+      .done_valid_i(done_valid_i),
+      .counts_i    (counts_i),
+      .verd_valid_i(verd_valid_i),
+      .verd_i      (verd_i),
+      .flush_i     (flush_i),
+      .add_valid_o (add_valid),
+      .add_ready_i (add_ready_i),
+      .add_key_o   (add_key),
+      .add_counts_o(add_counts),
+      .room_o      (room),
+      .queued_o    (queued),
+      .drop_o      (drop)
+  );
+
+  logic started_q = 1'b0;
+
+  // Start in reset
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // Shadow of every context, the passed frames in verdict order, and the
+  // frame whose counts are still on their way
+  tag_state_e [NumTags-1:0] state_q, state_d;
+  adapt_key_t [NumTags-1:0] key_q;
+  logic [Depth-1:0][CTX_BITS-1:0] order_q, order_d;
+  logic [HeldW-1:0] passed_q, passed_d;
+  logic awaiting_q;
+  logic [CTX_BITS-1:0] awaiting_tag_q;
+  logic verd_q;
+  adapt_verdict_t verd_held_q;
+  logic [AdaptDropW-1:0] drops_due;
+  logic [HeldW-1:0] held_q, held_d;
+  logic [CTX_BITS-1:0] open_tag;
+  logic [CTX_BITS-1:0] verd_tag;
+  logic [CTX_BITS-1:0] held_verd_tag;
+  logic add_taken;
+  logic [CTX_BITS-1:0] head;
+  logic head_valid;
+
+  assign open_tag = open_tag_i.ctx[CTX_BITS-1:0];
+  assign verd_tag = verd_i.tag.ctx[CTX_BITS-1:0];
+  assign held_verd_tag = verd_held_q.tag.ctx[CTX_BITS-1:0];
+  assign add_taken = add_valid && add_ready_i;
+
+  // Drive the taps as ks_adapt does: small contexts, zero counts, one frame
+  // between an open and its counts, an open only into a free entry and never
+  // in a flush cycle, no verdict of a frame before its counts, and no verdict
+  // of a context whose passed frame waits for its add
+  always_comb begin
+    assume (open_tag_i.ctx < ctx_t'(NumTags));
+    assume (verd_i.tag.ctx < ctx_t'(NumTags));
+    assume (counts_i == '0);
+    if (open_valid_i) begin
+      assume (room && !awaiting_q && !flush_i && state_q[open_tag] == TagIdle);
+    end
+    if (done_valid_i) begin
+      assume (awaiting_q);
+    end
+    if (verd_valid_i) begin
+      assume (state_q[verd_tag] != TagPassed);
+      assume (!(awaiting_q && awaiting_tag_q == verd_tag) && !(open_valid_i && open_tag == verd_tag));
+      assume (!(verd_q && held_verd_tag == verd_tag));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awaiting_q <= 1'b0;
+      awaiting_tag_q <= '0;
+      verd_q <= 1'b0;
+    end else begin
+      if (open_valid_i) begin
+        awaiting_q <= 1'b1;
+        awaiting_tag_q <= open_tag;
+      end else if (done_valid_i) begin
+        awaiting_q <= 1'b0;
+      end
+      verd_q <= verd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    verd_held_q <= verd_i;
+  end
+
+  // Apply the events of a cycle: the verdict matched now, the open, the add
+  // taken now, then the flush
+  always_comb begin
+    state_d = state_q;
+    order_d = order_q;
+    passed_d = passed_q;
+    drops_due = '0;
+    held_d = held_q;
+    head = order_q[0];
+    head_valid = passed_q != '0;
+
+    if (verd_q) begin
+      unique case (state_q[held_verd_tag])
+        TagOpen: begin
+          if (verd_held_q.pass) begin
+            state_d[held_verd_tag] = TagPassed;
+            order_d[passed_d] = held_verd_tag;
+            passed_d = passed_d + 1'b1;
+          end else begin
+            state_d[held_verd_tag] = TagIdle;
+            drops_due = drops_due + 1'b1;
+            held_d = held_d - 1'b1;
+          end
+        end
+        TagDropped: begin
+          state_d[held_verd_tag] = TagIdle;
+          held_d = held_d - 1'b1;
+        end
+        default: ;
+      endcase
+    end
+    if (!head_valid && passed_d != '0) begin
+      head = order_d[0];
+      head_valid = 1'b1;
+    end
+
+    if (open_valid_i) begin
+      state_d[open_tag] = TagOpen;
+      held_d = held_d + 1'b1;
+    end
+
+    if (add_taken && head_valid) begin
+      state_d[head] = TagIdle;
+      held_d = held_d - 1'b1;
+      for (int unsigned i = 0; i + 1 < Depth; i++) order_d[i] = order_d[i+1];
+      passed_d = passed_d - 1'b1;
+    end
+
+    if (flush_i) begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if (state_d[t] == TagOpen) begin
+          state_d[t] = TagDropped;
+          drops_due  = drops_due + 1'b1;
+        end else if (state_d[t] == TagPassed) begin
+          state_d[t] = TagIdle;
+          drops_due = drops_due + 1'b1;
+          held_d = held_d - 1'b1;
+        end
+      end
+      passed_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '0;
+      order_q  <= '0;
+      passed_q <= '0;
+      held_q   <= '0;
+    end else begin
+      state_q  <= state_d;
+      order_q  <= order_d;
+      passed_q <= passed_d;
+      held_q   <= held_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (open_valid_i && open_tag == t[CTX_BITS-1:0]) key_q[t] <= open_key_i;
+    end
+  end
+
+  // Check that every counted frame is dropped once or added once, in verdict
+  // order, with its own key
+  drops_exact_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (drop == drops_due));
+
+  add_passed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || head_valid && !flush_i));
+
+  add_key_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || add_key == key_q[head]));
+
+  add_offered_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (add_valid || !head_valid || flush_i));
+
+  // Check the room and the entries held against the shadow
+  room_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (room == (held_q < HeldW'(Depth))));
+
+  queued_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (queued == AdaptQueueW'(held_q)));
+
+  held_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_q <= HeldW'(Depth)));
+
+  // Cover a full queue freed by a verdict of a dropped entry, and a flush
+  // while passed frames wait for their adds
+  full_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (held_q == HeldW'(Depth) && verd_q &&
+      state_q[held_verd_tag] == TagDropped));
+
+  flush_passed_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (flush_i && passed_q != '0));
+
+endmodule
