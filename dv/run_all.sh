@@ -26,6 +26,7 @@ suites=(
   "regs_header:1:dv/regs/run.sh $build/regs"
   "tracker:1:JOBS=1 dv/tracker/run.sh $build/tracker"
   "health:1:JOBS=1 dv/health/run.sh $build/health"
+  "adapt:1:JOBS=1 dv/adapt/run.sh $build/adapt"
   "recovery:1:JOBS=1 dv/recovery/run.sh $build/recovery"
 )
 
