@@ -396,6 +396,9 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/health`` (1,024 and 256 sets)
      - The tests of `Health monitor testbench`_
      - Every refresh request, the sweep, the lost count and the largest floor against the reference model ``ks_ref_health``, as described there
+   * - ``dv/adapt`` (enterprise and client sizes)
+     - The tests of `LLR adaptation testbench`_
+     - Every output of ``ks_adapt`` in every cycle against the reference model ``ks_ref_adapt``, as described there
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
@@ -524,6 +527,130 @@ entry as pending when the queue decision kept its request pending.
 
 A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason. The list is empty.
+
+LLR adaptation testbench
+------------------------
+
+``dv/adapt`` drives ``ks_adapt`` alone, built with ``HOST_CTX`` = 256 and
+``MAX_Z`` = 256 (enterprise) and with 64 and 128 (client).
+``dv/adapt/run.sh BUILD_DIR [TEST...]`` builds both and runs every test on
+each with the seed of its place in the test list. It writes ``TEST_ent.dat``
+and ``TEST_cli.dat`` to the ``cov`` folder.
+
+The soft decoder model dispatches one frame at a time. It requests the rows
+of the codeword (1 to 152 beats, or 76 in the client size) in beat order, and
+in plane order within a beat, with at most eight requests outstanding, and the
+data comes back in order 4 to 8 cycles after each request. A request in the
+cycle in which data returns counts that data as still outstanding. The model
+then reports the result and starts a converged frame's payload in the first
+cycle after the result in which the credit is high, with random gaps between
+the beats. Its next dispatch follows the last payload beat or the failed
+result. K is any multiple of 8, so the last payload beat carries padding bits,
+and those, the rows past the payload and the planes that a frame does not use
+hold random values. Soft indices follow a channel of the test's noise, or the
+two extreme shapes that ``clip`` and ``saturation`` need.
+
+Each converged frame gets its verdict 8 to a few thousand cycles after its
+last payload beat (5 in ``collide``), in random order among the verdicts that
+are due, and verdicts of contexts without an entry are mixed in. A context is
+used again only after its verdict, and only once the model holds no entry of
+it, because recovery takes far longer than an add waits before it dispatches
+the context's next decode. The profile unit model takes set writes with its
+ready low for three cycles after each write and with random stalls, and it
+applies a write to its copy of the LLR table only while the profile's
+``ADAPT_MASK`` bit is set in the cycle of the handshake. Register accesses
+come one at a time.
+
+In every cycle the testbench hands the taps, the settings, the clear pulse,
+the set write handshake and the register requests to the reference model
+``ks_ref_adapt`` (``dv/ref/ks_ref_adapt_pkg.sv``). It holds the frame rules,
+the queue of four paired by context, the bins with their saturation and
+decay, the update rule and the add, update, sweep and bin read timeline of
+`Adaptation timing` in the specification, cycle by cycle. Its functions (lg,
+the update values, frame counts, the either-set rule of a frame's set fetch
+window) serve the top-level tests too. These are checked against it:
+
+- Every set write: offered in exactly the cycle that the model gives (17
+  cycles after the verdict when the bins are free, the cycle after the
+  previous write was taken), held while it waits, with its key, its mask and
+  the values under the mask, each within -15 to +15.
+- Every register answer, in its cycle (two cycles after an ``ADAPT_BIN_ADDR``
+  request or after a read is served) and with its data.
+- ``SWEEP``, ``UPDATE`` and ``LAST_KEY`` in every cycle, and ``QUEUE`` once no
+  entry has been taken or freed for three cycles, because each event reaches
+  the flops with its own lag. In reset the status must read 0x1, and after
+  reset ``SWEEP`` must read 1 for exactly 128 cycles.
+- The statistics as running totals, equal to the model's at the end. An add
+  or an update start may be counted one cycle late, and a drop up to three
+  cycles late, because the specification puts the drop of a failed verdict in
+  the verdict's cycle while ``ks_adapt_queue`` matches the verdict a cycle
+  later. ``stat_timing`` requires every add and update start in its own cycle
+  and ``UPDATE`` high in the decay write cycle, which the other tests let fall
+  a cycle early.
+- The credit, while a converged frame waits for it, once the model's value
+  has held for four cycles: low while the frame is counted and four entries
+  are held, high otherwise. A counted frame that starts its payload with no
+  entry free fails the test.
+- No control output is unknown out of reset.
+
+Where the wording of the specification allows two readings, the model takes
+these. A bin read that arrives while the bins are free is served in the cycle
+of its request. The pulse cycle of a clear still serves a read when the bins
+are free, and the sweep writes line 0 in the first cycle after the pulse in
+which the bins are free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``basic``
+     - Six frames of one key in turn, three and seven strobes, window 12, each updating the four profiles of group 0, with the key read back after each
+   * - ``random``
+     - Six phases of random settings, groups, masks, keys, K, verdict delays, failed verdicts, frames that do not converge, member frames, unmatched verdicts and set write stalls, with bin reads during the traffic
+   * - ``verdict_order``
+     - Verdicts held 100 to 2,000 cycles and given in random order and in order, so the queue fills and a counted frame waits for the credit
+   * - ``unmatched``
+     - Verdicts of contexts without an entry at up to 60 % of the free cycles, beside member frames
+   * - ``failed``, ``not_converged``
+     - Half the verdicts failed, or half the frames not converged, each drop counted once
+   * - ``clear``, ``disable``
+     - 25 clears, or disables of up to 40 cycles, during traffic with verdicts held up to 1,500 cycles, so they hit frames waiting for verdicts, for the credit, in mid-payload and during updates. The verdicts of dropped entries must free them
+   * - ``clip``
+     - Frames of only the two extreme soft indices at gains 0xFF, 0x10 and random, so both clip limits are written
+   * - ``saturation``
+     - 24-bit counts saturated in one key. Every add is followed by a disable in the cycle after its line read, so it completes without an update; a last frame then updates the saturated key
+   * - ``window``
+     - Windows 12 and 22 (a key past 2^22 bits, updated twice), then the window lowered to 13 under a key that holds more, updated at its next add
+   * - ``decay``
+     - Halving and clearing in turn, every count read back
+   * - ``min_count``
+     - Minimum counts of 0, 1, 500, 3,000, 20,000 and 0xFFFFF
+   * - ``strobes``
+     - Three- and seven-strobe frames in turn, so a three-strobe frame loads over index rows that a seven-strobe frame left
+   * - ``credit``
+     - Verdicts held 3,000 to 6,000 cycles so four entries are taken, with frames of masked profiles, member frames and frames dispatched while disabled, none of which may wait for the credit
+   * - ``reset``
+     - Six resets in mid-update, each released with an ``ADAPT_BIN_ADDR`` read or write or an ``ADAPT_BIN_DATA`` read in the first cycle, which must be answered in its cycle after the sweep
+   * - ``member``
+     - Member frames alone (none may be counted), then mixed with host frames
+   * - ``reg_wait``
+     - Bin reads back to back during adds, updates with stalled set writes, and clears
+   * - ``mask_live``
+     - A mask bit cleared during an update of all 16 profiles, so later set writes to that profile are dropped
+   * - ``collide``
+     - A clear or a disable in the cycle of a dispatch, a result, a first payload beat or a verdict, or one to five cycles after it, on frames whose every add starts an update
+   * - ``stat_timing``
+     - Adds, drops, updates and a clear, with the cycle of every add and update start and of ``UPDATE`` checked
+
+A test named in ``dv/adapt/known_failing.txt`` (as ``TEST_ent`` or
+``TEST_cli``) is reported apart, with its reason. The list holds
+``stat_timing`` at both sizes: the RTL reports each add and update start one
+cycle after the cycle that the specification gives, and ``UPDATE`` reads 0 in
+the decay write cycle.
+
+The register file's refusal of a window value outside 12 to 22 cannot be
+reached here, because the testbench drives ``cfg_i`` directly.
 
 Coverage
 --------

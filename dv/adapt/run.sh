@@ -10,7 +10,7 @@ build=$(cd "$build" && pwd)
 
 # Seeds follow the place in this list, so add new tests at its end
 all_tests=(basic random verdict_order unmatched failed not_converged clear disable clip saturation
-  window decay min_count strobes credit reset member reg_wait mask_live collide)
+  window decay min_count strobes credit reset member reg_wait mask_live collide stat_timing groups)
 known_list=dv/adapt/known_failing.txt
 tests=("${all_tests[@]}")
 if [[ $# -gt 0 ]]; then

@@ -18,6 +18,7 @@ module tb_adapt #(
   localparam int unsigned MemberCtx = HOST_CTX >= 256 ? 8 : 4;
   localparam int unsigned SettleCycles = 3;
   localparam int unsigned MaxOutstanding = 8;
+  localparam int unsigned StatSlack = 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -181,6 +182,9 @@ module tb_adapt #(
   bit exp_credit_hist[$];
   int unsigned exp_queued_hist[$];
   longint unsigned model_drop_hist[$];
+  longint unsigned model_added_hist[$];
+  longint unsigned model_update_hist[$];
+  bit stat_exact;
   longint unsigned dut_added;
   longint unsigned dut_dropped;
   longint unsigned dut_updates;
@@ -220,10 +224,10 @@ module tb_adapt #(
   task automatic pulse_clear(bit enable);
     adapt_cfg_t value = cfg;
     @(negedge clk);
-    while (status.sweep_busy !== 1'b0) @(negedge clk);
+    while (status.sweep_busy !== 1'b0 || clear === 1'b1) @(negedge clk);
     clear = 1'b1;
+    clear_set_at = cycle;
     @(negedge clk);
-    clear = 1'b0;
     value.enable = enable;
     cfg = value;
   endtask
@@ -594,6 +598,18 @@ module tb_adapt #(
     end
   endtask
 
+  // Check a running total that may trail the model by a few cycles
+  function automatic void check_total(string name, longint unsigned dut_total,
+                                      longint unsigned model_total, ref longint unsigned hist[$],
+                                      input int unsigned slack);
+    hist.push_back(model_total);
+    if (hist.size() > slack + 1) void'(hist.pop_front());
+    if (dut_total > model_total || dut_total < hist[0]) begin
+      tb_fail($sformatf(
+              "stat %s total %0d, expected %0d to %0d", name, dut_total, hist[0], model_total));
+    end
+  endfunction
+
   // Monitor: step the model every cycle and check every output against it
   function automatic bit settled_bit(bit hist[$], output bit value);
     value = hist[0];
@@ -616,6 +632,8 @@ module tb_adapt #(
       exp_credit_hist.delete();
       exp_queued_hist.delete();
       model_drop_hist.delete();
+      model_added_hist.delete();
+      model_update_hist.delete();
       dut_added   = 0;
       dut_dropped = 0;
       dut_updates = 0;
@@ -678,11 +696,10 @@ module tb_adapt #(
       if (status.sweep_busy !== model.exp_sweep) begin
         tb_fail($sformatf("status sweep %b, expected %b", status.sweep_busy, model.exp_sweep));
       end
-      if (model.exp_update_busy_must && status.update_busy !== 1'b1) begin
-        tb_fail("status update 0 while an update runs");
-      end
-      if (!model.exp_update_busy_may && status.update_busy !== 1'b0) begin
-        tb_fail("status update 1 with no update running");
+      if (status.update_busy !== model.exp_update_busy &&
+          (stat_exact || !model.exp_decay_cycle || status.update_busy !== 1'b0)) begin
+        tb_fail($sformatf("status update %b, expected %b", status.update_busy, model.exp_update_busy
+                ));
       end
       if (status.last_key !== model.exp_last_key) begin
         tb_fail($sformatf("status last key %0d, expected %0d", status.last_key, model.exp_last_key
@@ -703,16 +720,20 @@ module tb_adapt #(
         tb_fail($sformatf("status queue %0d, expected %0d", status.queued, model.exp_queued));
       end
 
-      // Statistics
-      if (stat.added !== model.exp_added) begin
+      // Statistics. stat_timing checks the cycle of each add and update
+      // start, and the other tests let them come up to a cycle late. The
+      // other tests also let UPDATE fall in the decay write cycle.
+      if (stat_exact && stat.added !== model.exp_added) begin
         tb_fail($sformatf("stat added %b, expected %b", stat.added, model.exp_added));
       end
-      if (stat.update !== model.exp_update) begin
+      if (stat_exact && stat.update !== model.exp_update) begin
         tb_fail($sformatf("stat update %b, expected %b", stat.update, model.exp_update));
       end
       dut_added += stat.added;
       dut_updates += stat.update;
       dut_dropped += stat.dropped;
+      check_total("added", dut_added, model.frames_added, model_added_hist, StatSlack);
+      check_total("updates", dut_updates, model.updates, model_update_hist, StatSlack);
       model_drop_hist.push_back(model.frames_dropped);
       if (model_drop_hist.size() > SettleCycles + 1) void'(model_drop_hist.pop_front());
       if (dut_dropped > model.frames_dropped || dut_dropped < model_drop_hist[0]) begin
@@ -1257,6 +1278,57 @@ module tb_adapt #(
     tb_check(model.hit_mask_skip > 0, "mask_live: a set write was dropped by its allow bit");
   endtask
 
+  // Adds, drops and updates of every kind, with the statistics checked in the
+  // cycle that the specification gives
+  task automatic test_stat_timing();
+    adapt_cfg_t value = group_cfg(4);
+    value.window = WindowW'(12);
+    set_cfg(value);
+    k_min = 2048;
+    k_max = 6000;
+    converge_pct = 80;
+    pass_pct = 80;
+    wr_stall = 0;
+    send(20);
+    drain();
+    pulse_clear(1'b1);
+    wait_sweep();
+    send(10);
+    drain();
+    tb_check(model.updates > 2 && model.frames_dropped > 2, "stat_timing: adds, drops and updates");
+  endtask
+
+  // Groups rewritten between the dispatch and the update, so some updates
+  // find no profile in their key's group
+  task automatic test_groups();
+    adapt_cfg_t value = group_cfg(4);
+    value.window = WindowW'(12);
+    set_cfg(value);
+    k_min = 4096;
+    k_max = 6000;
+    verdict_min = 200;
+    verdict_max = 600;
+    for (int round = 0; round < 8; round++) begin
+      fork
+        send(6);
+        begin
+          wait_cycles(300 + $urandom_range(400));
+          value = cfg;
+          for (int p = 0; p < NumProfiles; p++) begin
+            value.group[p] = round % 2 ? media_group_t'($urandom()) : media_group_t'(3);
+          end
+          if (round % 2 == 0) value.group[15] = media_group_t'(2);
+          set_cfg(value);
+        end
+      join
+      drain();
+      value = group_cfg(4);
+      value.window = WindowW'(12);
+      set_cfg(value);
+    end
+    read_used_keys();
+  endtask
+
   // A clear or a disable in the cycle of a tap event or a few cycles after it
   task automatic test_collide();
     adapt_cfg_t value = group_cfg(4);
@@ -1299,6 +1371,7 @@ module tb_adapt #(
     show_passes = 1'b0;
     model = new(HOST_CTX);
     model.trace = trace;
+    stat_exact = test_name == "stat_timing";
     $display("test %s, HOST_CTX %0d, MAX_Z %0d, seed %0d", test_name, HOST_CTX, MAX_Z, seed);
 
     cfg = default_cfg();
@@ -1357,6 +1430,8 @@ module tb_adapt #(
       "reg_wait": test_reg_wait();
       "mask_live": test_mask_live();
       "collide": test_collide();
+      "stat_timing": test_stat_timing();
+      "groups": test_groups();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();

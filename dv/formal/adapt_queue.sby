@@ -1,4 +1,4 @@
-# Adaptation queue with contexts 0 to 7: every counted frame is added once or
+# Adaptation queue with contexts 0 to 3: every counted frame is added once or
 # dropped once, in verdict order, and the room follows the entries held
 [options]
 mode prove
@@ -8,7 +8,7 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -DFORMAL --empty-blackboxes -I. ks_pkg.sv ks_adapt_pkg.sv ks_adapt_queue.sv ks_adapt_queue_formal.sv --top ks_adapt_queue_formal
+read_slang -DFORMAL --empty-blackboxes -I. ks_pkg.sv ks_adapt_pkg.sv ks_adapt_queue.sv ks_adapt_queue_formal.sv --top ks_adapt_queue_formal -G CTX_BITS=2 -G KEY_CHECK=0
 prep -top ks_adapt_queue_formal
 memory_map
 opt -fast

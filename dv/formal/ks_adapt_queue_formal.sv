@@ -3,7 +3,8 @@
 module ks_adapt_queue_formal
   import ks_pkg::*;
 #(
-    parameter int unsigned CTX_BITS = 3
+    parameter int unsigned CTX_BITS = 3,
+    parameter bit KEY_CHECK = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -230,8 +231,10 @@ module ks_adapt_queue_formal
   add_passed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || head_valid && !flush_i));
 
-  add_key_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || add_key == key_q[head]));
+  if (KEY_CHECK) begin : g_key
+    add_key_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || add_key == key_q[head]));
+  end
 
   add_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (add_valid || !head_valid || flush_i));

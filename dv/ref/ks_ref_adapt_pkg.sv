@@ -277,7 +277,6 @@ package ks_ref_adapt_pkg;
     bit decay_due;
     longint unsigned decay_at;
     longint unsigned upd_done_at;
-    longint unsigned upd_may_until;
     bit read_waits;
     longint unsigned read_since;
     bit rsp_due;
@@ -295,8 +294,8 @@ package ks_ref_adapt_pkg;
     reg_rsp_t exp_rsp;
     bit exp_offer;
     llr_write_t exp_wr;
-    bit exp_update_busy_must;
-    bit exp_update_busy_may;
+    bit exp_update_busy;
+    bit exp_decay_cycle;
     bit exp_sweep;
     bit exp_rsp_read;
     bit exp_credit;
@@ -357,7 +356,6 @@ package ks_ref_adapt_pkg;
       owed.delete();
       offer_valid = 1'b0;
       decay_due = 1'b0;
-      upd_may_until = 0;
       read_waits = 1'b0;
       rsp_due = 1'b0;
       bin_addr = '0;
@@ -619,13 +617,12 @@ package ks_ref_adapt_pkg;
       // Set write offer and decay
       exp_offer = offer_valid && now >= offer_from && owed.size() > 0;
       if (exp_offer) exp_wr = owed[0].wr;
-      exp_update_busy_must = upd_running && now > upd_start && !decay_due;
-      exp_update_busy_may  = upd_running && now > upd_start || now <= upd_may_until;
+      exp_update_busy = upd_running && now > upd_start;
+      exp_decay_cycle = decay_due && now == decay_at;
       if (decay_due && now == decay_at) begin
         key_lines[upd_key] = decay_line(key_lines[upd_key], taps.cfg.decay_clear);
         decay_due = 1'b0;
         upd_running = 1'b0;
-        upd_may_until = now + 1;
       end
 
       // Register answer due now
