@@ -1206,6 +1206,70 @@ last column names some of them.
      - Health monitor
      - The block followed by the count bound check is outside the table with senses counted
      - Health unit ``hot_sets``, ``pending_window``; top-level ``health_hot_set``
+   * - ``ks_adapt_frame.credit_held_c``
+     - LLR adaptation
+     - The credit is held for a counted frame while four entries are taken
+     - Adaptation unit ``credit``, ``verdict_order``, ``clear``, ``random``
+   * - ``ks_adapt_frame.flush_before_open_c``
+     - LLR adaptation
+     - A clear or a disable drops a counted frame before its first payload beat
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_queue.full_c``
+     - LLR adaptation
+     - All four queue entries are held
+     - Adaptation unit ``verdict_order``, ``credit``, ``random``
+   * - ``ks_adapt_queue.verdict_on_dropped_c``
+     - LLR adaptation
+     - A verdict frees the entry of a frame dropped earlier
+     - Adaptation unit ``clear``, ``disable``, ``collide``
+   * - ``ks_adapt_queue.unmatched_c``
+     - LLR adaptation
+     - A verdict whose context has no entry is ignored
+     - Adaptation unit ``unmatched``, ``random``
+   * - ``ks_adapt_queue.flush_with_passed_c``
+     - LLR adaptation
+     - A clear or a disable while a passed frame waits for its add
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_bins.clear_in_add_c``
+     - LLR adaptation
+     - A clear comes while an add is past its line read, so the add starts no update
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_bins.read_beats_add_c``
+     - LLR adaptation
+     - A waiting bin read goes ahead of an add in the same cycle
+     - Adaptation unit ``reg_wait``, ``random``
+   * - ``ks_adapt_bins.read_in_update_c``
+     - LLR adaptation
+     - An ``ADAPT_BIN_DATA`` read waits while an update runs
+     - Adaptation unit ``reg_wait``
+   * - ``ks_adapt_update.clip_high_c``
+     - LLR adaptation
+     - A written value is clipped at +15
+     - Adaptation unit ``clip``
+   * - ``ks_adapt_update.clip_low_c``
+     - LLR adaptation
+     - A written value is clipped at -15
+     - Adaptation unit ``clip``
+   * - ``ks_adapt_update.group_empty_c``
+     - LLR adaptation
+     - An update finds no profile in its key's group
+     - Adaptation unit ``groups``
+   * - ``ks_adapt_update.wr_stall_c``
+     - LLR adaptation
+     - A set write waits for the profile unit
+     - Adaptation unit ``basic``, ``random``, ``mask_live``
+   * - ``ks_adapt.disable_flush_c``
+     - LLR adaptation
+     - A disable drops the frames not yet added
+     - Adaptation unit ``disable``, ``collide``, ``saturation``
+   * - ``ks_adapt.verdict_in_update_c``
+     - LLR adaptation
+     - A verdict of a queued frame comes while an update runs
+     - Adaptation unit ``verdict_order``, ``groups``, ``random``
+   * - ``ks_adapt.wr_masked_c``
+     - LLR adaptation
+     - A set write is taken while its profile's ``ADAPT_MASK`` bit is clear, so the profile unit drops it
+     - Adaptation unit ``mask_live``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:

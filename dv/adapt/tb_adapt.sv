@@ -1232,6 +1232,15 @@ module tb_adapt #(
     read_used_keys();
   endtask
 
+  // Check the model's arithmetic against the examples of the specification
+  function automatic void check_rule_examples();
+    tb_check(lg(1) == 0 && lg(2) == 16 && lg(3) == 24 && lg(64'd1 << 24) == 384,
+             "lg(1), lg(2), lg(3) and lg(2^24) as specified");
+    tb_check(round_gain(-24, 16) == -1 && round_gain(-385, 1) == -2 && round_gain(128, 1) == 1,
+             "rounding of -384, -385 and 128 as specified");
+    tb_check(clip_value(16) == 15 && clip_value(-16) == -15, "clip to -15 and +15");
+  endfunction
+
   // Bin reads waiting behind adds, updates and sweeps
   task automatic test_reg_wait();
     adapt_cfg_t value = group_cfg(8);
@@ -1244,7 +1253,12 @@ module tb_adapt #(
     fork
       send(60);
       begin
+        logic [31:0] value_read;
         for (int i = 0; i < 300; i++) read_key($urandom_range(3));
+        reg_access(1'b1, BinAddrReg, 32'h7FE, value_read);
+        repeat (4) reg_access(1'b0, BinDataReg, '0, value_read);
+        reg_access(1'b0, BinAddrReg, '0, value_read);
+        tb_check(value_read == 32'd2, "reg_wait: the bin address wrapped from 2,047 to 0");
       end
       begin
         repeat (4) begin
@@ -1256,6 +1270,7 @@ module tb_adapt #(
     drain();
     read_used_keys();
     tb_check(model.served_delay_max > 3, "reg_wait: a bin read waited for the bins");
+    tb_check(model.hit_read_in_update > 0, "reg_wait: a bin read waited for an update");
   endtask
 
   // The allow bit is read at each set write: clear one while an update writes
@@ -1373,6 +1388,7 @@ module tb_adapt #(
     model.trace = trace;
     stat_exact = test_name == "stat_timing";
     $display("test %s, HOST_CTX %0d, MAX_Z %0d, seed %0d", test_name, HOST_CTX, MAX_Z, seed);
+    check_rule_examples();
 
     cfg = default_cfg();
     clear = 1'b0;

@@ -2,11 +2,11 @@
 # add carries the key its frame opened with
 [options]
 mode bmc
-depth 24
+depth 30
 timeout 900
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DFORMAL --empty-blackboxes -I. ks_pkg.sv ks_adapt_pkg.sv ks_adapt_queue.sv ks_adapt_queue_formal.sv --top ks_adapt_queue_formal -G CTX_BITS=3 -G KEY_CHECK=1

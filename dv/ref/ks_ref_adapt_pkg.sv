@@ -311,6 +311,7 @@ package ks_ref_adapt_pkg;
     longint unsigned hit_saturated;
     longint unsigned hit_mask_skip;
     longint unsigned hit_read_wait;
+    longint unsigned hit_read_in_update;
     string problems[$];
     bit trace;
 
@@ -325,6 +326,7 @@ package ks_ref_adapt_pkg;
       hit_saturated = 0;
       hit_mask_skip = 0;
       hit_read_wait = 0;
+      hit_read_in_update = 0;
       served_reads = 0;
       served_delay_max = 0;
       reset();
@@ -682,6 +684,7 @@ package ks_ref_adapt_pkg;
         if (taps.reg_req.addr == BinDataReg && !taps.reg_req.write) begin
           read_waits = 1'b1;
           read_since = now;
+          if (upd_running) hit_read_in_update++;
         end else begin
           rsp_due = 1'b1;
           rsp_at = now + RegAnswerLag;
