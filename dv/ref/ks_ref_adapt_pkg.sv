@@ -8,8 +8,8 @@ package ks_ref_adapt_pkg;
   localparam int ValueLimit = 15;
 
   // Register addresses that the unit answers itself
-  localparam logic [ApbAddrW-1:0] BinAddrReg = 12'h1A0;
-  localparam logic [ApbAddrW-1:0] BinDataReg = 12'h1A4;
+  localparam logic [ApbAddrW-1:0] BinAddrReg = AddrAdaptBinAddr;
+  localparam logic [ApbAddrW-1:0] BinDataReg = AddrAdaptBinData;
 
   // Cycles counted from the add taken in cycle a and the update start u
   localparam longint unsigned AddWriteLag = 2;
