@@ -1411,6 +1411,13 @@ inputs:
   taken in a clear pulse cycle or while the table sweeps. Each is a sense,
   decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
   the clear pulse and the refresh ready are free.
+- Adaptation queue: contexts 0 to 7 and zero counts. A frame opens an entry
+  only while ``room_o`` is high, never in a flush cycle and only after the
+  counts of the frame before it. Counts come only after an open. No verdict
+  comes for a frame whose counts are still on their way, or for a context
+  whose passed frame waits for its add, because recovery takes far longer
+  than an add waits before that context decodes again. The flush, the add
+  ready, the keys and the verdicts' pass bits are free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1422,6 +1429,21 @@ are checked as assertions of the pool and intake. The encoder order proofs
 remove the FIFO checks of their two- and three-entry queues of flops instead,
 so that the CRC and tag fields drop out of the model, and ``fifo_flops2`` and
 ``fifo_flops3`` prove those queues.
+
+The adaptation queue proof follows every context at the ports of
+``ks_adapt_queue``: idle, open, dropped while it waits for its verdict, or
+passed while it waits for its add, with the passed frames in verdict order.
+A verdict is applied in the cycle after its handshake, before a flush of the
+same cycle, as the queue's port table states. In every cycle ``drop_o`` must
+equal the frames that drop in it, an add must be the oldest passed frame with
+the key it opened with, a passed frame must be offered from that cycle on
+unless a flush comes, and ``room_o`` and ``queued_o`` must follow the entries
+held with no lag. So every counted frame is added once or dropped once, and
+the room that gives the credit back returns in the cycle after the verdict
+that frees an entry is matched, or after its add. The proof is bounded.
+``abc pdr`` on the same harness with four contexts and without the key check
+did not finish within 900 seconds in two runs, and it found no
+counterexample in the frames it explored.
 
 The health table proof takes two facts as given. The fill checks of its
 16-entry refresh queue are proved by ``health_queue``, which keeps only those
@@ -1445,7 +1467,7 @@ senses counted, and an op on each of the five forwarded lines. The run fails
 when a cover is not reached.
 
 Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
-reset. With three jobs open neither ``abc pdr`` nor a deeper bounded run
+reset, and ``adapt_queue_bmc``, which checks 30. With three jobs open neither ``abc pdr`` nor a deeper bounded run
 finished within a few minutes. Three open jobs are needed to reach a slot that
 is complete again while its previous codeword still waits for release, and
 ``enc_order`` with two open jobs passes with the dispatch guard for that case
@@ -1567,6 +1589,12 @@ property named.
      - The fill matches the handshakes and the depth, ready only with room, valid only when filled
      - prove, ``abc pdr``
      - 2 s
+     - not tried
+   * - ``adapt_queue_bmc``
+     - ``ks_adapt_queue``, 4 entries, contexts 0 to 7
+     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held
+     - bmc to 30 cycles, ``abc bmc3``
+     - RUNTIME
      - not tried
 
 Mutants

@@ -1181,8 +1181,10 @@ module tb_adapt #(
     for (int round = 0; round < 6; round++) begin
       set_cfg(value);
       wr_stall = 50;
-      send(3);
-      while (!model.upd_running) @(negedge clk);
+      while (!model.upd_running) begin
+        if (traffic_done()) send(1);
+        @(negedge clk);
+      end
       wait_cycles($urandom_range(40));
       $display("[%0d] reset in mid-update", cycle);
       u_reset.enter();
