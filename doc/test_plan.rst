@@ -1413,7 +1413,8 @@ inputs:
   taken in a clear pulse cycle or while the table sweeps. Each is a sense,
   decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
   the clear pulse and the refresh ready are free.
-- Adaptation queue: contexts 0 to 7 and zero counts. A frame opens an entry
+- Adaptation queue: contexts 0 to 3, enough to fill the four entries, and
+  zero counts. A frame opens an entry
   only while ``room_o`` is high, never in a flush cycle and only after the
   counts of the frame before it. Counts come only after an open. No verdict
   comes for a frame whose counts are still on their way, or for a context
@@ -1442,10 +1443,14 @@ the key it opened with, a passed frame must be offered from that cycle on
 unless a flush comes, and ``room_o`` and ``queued_o`` must follow the entries
 held with no lag. So every counted frame is added once or dropped once, and
 the room that gives the credit back returns in the cycle after the verdict
-that frees an entry is matched, or after its add. The proof is bounded.
-``abc pdr`` on the same harness with four contexts and without the key check
-did not finish within 900 seconds in two runs, and it found no
-counterexample in the frames it explored.
+that frees an entry is matched, or after its add. The proof is bounded to 12
+cycles from reset, enough to fill the queue, match a verdict and free an
+entry. Unbounded ``abc pdr`` runs of the same harness, at eight contexts
+with the key check and at four without it, did not finish within 900
+seconds, and
+bounded runs past 12 cycles (``abc bmc3`` to 16 and 30, ``smtbmc`` with
+yices to 20 and bitwuzla to 24) did not finish within 9 minutes. None of
+them found a counterexample.
 
 The health table proof takes two facts as given. The fill checks of its
 16-entry refresh queue are proved by ``health_queue``, which keeps only those
@@ -1469,7 +1474,7 @@ senses counted, and an op on each of the five forwarded lines. The run fails
 when a cover is not reached.
 
 Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
-reset, and ``adapt_queue_bmc``, which checks 30. With three jobs open neither ``abc pdr`` nor a deeper bounded run
+reset, and ``adapt_queue_bmc``, which checks 12. With three jobs open neither ``abc pdr`` nor a deeper bounded run
 finished within a few minutes. Three open jobs are needed to reach a slot that
 is complete again while its previous codeword still waits for release, and
 ``enc_order`` with two open jobs passes with the dispatch guard for that case
@@ -1593,10 +1598,10 @@ property named.
      - 2 s
      - not tried
    * - ``adapt_queue_bmc``
-     - ``ks_adapt_queue``, 4 entries, contexts 0 to 7
+     - ``ks_adapt_queue``, 4 entries, contexts 0 to 3
      - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held
-     - bmc to 30 cycles, ``abc bmc3``
-     - RUNTIME
+     - bmc to 12 cycles, ``abc bmc3``
+     - 90 s
      - not tried
 
 Mutants
