@@ -468,6 +468,9 @@ a closing line with no failed check and no assertion error in its log.
    * - ``dv/health`` (1,024 and 256 sets)
      - The tests of `Health monitor testbench`_
      - Every refresh request, the sweep, the lost count and the largest floor against the reference model ``ks_ref_health``, as described there
+   * - ``dv/adapt`` (enterprise and client sizes)
+     - The tests of `LLR adaptation testbench`_
+     - Every output of ``ks_adapt`` in every cycle against the reference model ``ks_ref_adapt``, as described there
    * - ``dv/stripe`` (both sizes)
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
@@ -596,6 +599,130 @@ entry as pending when the queue decision kept its request pending.
 
 A test named in ``dv/health/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason. The list is empty.
+
+LLR adaptation testbench
+------------------------
+
+``dv/adapt`` drives ``ks_adapt`` alone, built with ``HOST_CTX`` = 256 and
+``MAX_Z`` = 256 (enterprise) and with 64 and 128 (client).
+``dv/adapt/run.sh BUILD_DIR [TEST...]`` builds both and runs every test on
+each with the seed of its place in the test list. It writes ``TEST_ent.dat``
+and ``TEST_cli.dat`` to the ``cov`` folder.
+
+The soft decoder model dispatches one frame at a time. It requests the rows
+of the codeword (1 to 152 beats, or 76 in the client size) in beat order, and
+in plane order within a beat, with at most eight requests outstanding, and the
+data comes back in order 4 to 8 cycles after each request. A request in the
+cycle in which data returns counts that data as still outstanding. The model
+then reports the result and starts a converged frame's payload in the first
+cycle after the result in which the credit is high, with random gaps between
+the beats. Its next dispatch follows the last payload beat or the failed
+result. K is any multiple of 8, so the last payload beat carries padding bits,
+and those, the rows past the payload and the planes that a frame does not use
+hold random values. Soft indices follow a channel of the test's noise, or the
+two extreme shapes that ``clip`` and ``saturation`` need.
+
+Each converged frame gets its verdict 8 to a few thousand cycles after its
+last payload beat (5 in ``collide``), in random order among the verdicts that
+are due, and verdicts of contexts without an entry are mixed in. A context is
+used again only after its verdict, and only once the model holds no entry of
+it, because recovery takes far longer than an add waits before it dispatches
+the context's next decode. The profile unit model takes set writes with its
+ready low for three cycles after each write and with random stalls, and it
+applies a write to its copy of the LLR table only while the profile's
+``ADAPT_MASK`` bit is set in the cycle of the handshake. Register accesses
+come one at a time.
+
+In every cycle the testbench hands the taps, the settings, the clear pulse,
+the set write handshake and the register requests to the reference model
+``ks_ref_adapt`` (``dv/ref/ks_ref_adapt_pkg.sv``). It holds the frame rules,
+the queue of four paired by context, the bins with their saturation and
+decay, the update rule and the add, update, sweep and bin read timeline of
+`Adaptation timing` in the specification, cycle by cycle. Its functions (lg,
+the update values, frame counts, the either-set rule of a frame's set fetch
+window) serve the top-level tests too. These are checked against it:
+
+- Every set write: offered in exactly the cycle that the model gives (17
+  cycles after the verdict when the bins are free, the cycle after the
+  previous write was taken), held while it waits, with its key, its mask and
+  the values under the mask, each within -15 to +15.
+- Every register answer, in its cycle (two cycles after an ``ADAPT_BIN_ADDR``
+  request or after a read is served) and with its data.
+- ``SWEEP``, ``UPDATE`` and ``LAST_KEY`` in every cycle, and ``QUEUE`` once no
+  entry has been taken or freed for three cycles, because each event reaches
+  the flops with its own lag. In reset the status must read 0x1, and after
+  reset ``SWEEP`` must read 1 for exactly 128 cycles.
+- The statistics as running totals, equal to the model's at the end. An add
+  or an update start may be counted one cycle late, and a drop up to three
+  cycles late, because the specification puts the drop of a failed verdict in
+  the verdict's cycle while ``ks_adapt_queue`` matches the verdict a cycle
+  later. ``stat_timing`` requires every add and update start in its own cycle
+  and ``UPDATE`` high in the decay write cycle, which the other tests let fall
+  a cycle early.
+- The credit, while a converged frame waits for it, once the model's value
+  has held for four cycles: low while the frame is counted and four entries
+  are held, high otherwise. A counted frame that starts its payload with no
+  entry free fails the test.
+- No control output is unknown out of reset.
+
+Where the wording of the specification allows two readings, the model takes
+these. A bin read that arrives while the bins are free is served in the cycle
+of its request. The pulse cycle of a clear still serves a read when the bins
+are free, and the sweep writes line 0 in the first cycle after the pulse in
+which the bins are free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``basic``
+     - Six frames of one key in turn, three and seven strobes, window 12, each updating the four profiles of group 0, with the key read back after each
+   * - ``random``
+     - Six phases of random settings, groups, masks, keys, K, verdict delays, failed verdicts, frames that do not converge, member frames, unmatched verdicts and set write stalls, with bin reads during the traffic
+   * - ``verdict_order``
+     - Verdicts held 100 to 2,000 cycles and given in random order and in order, so the queue fills and a counted frame waits for the credit
+   * - ``unmatched``
+     - Verdicts of contexts without an entry at up to 60 % of the free cycles, beside member frames
+   * - ``failed``, ``not_converged``
+     - Half the verdicts failed, or half the frames not converged, each drop counted once
+   * - ``clear``, ``disable``
+     - 25 clears, or disables of up to 40 cycles, during traffic with verdicts held up to 1,500 cycles, so they hit frames waiting for verdicts, for the credit, in mid-payload and during updates. The verdicts of dropped entries must free them
+   * - ``clip``
+     - Frames of only the two extreme soft indices at gains 0xFF, 0x10 and random, so both clip limits are written
+   * - ``saturation``
+     - 24-bit counts saturated in one key. Every add is followed by a disable in the cycle after its line read, so it completes without an update; a last frame then updates the saturated key
+   * - ``window``
+     - Windows 12 and 22 (a key past 2^22 bits, updated twice), then the window lowered to 13 under a key that holds more, updated at its next add
+   * - ``decay``
+     - Halving and clearing in turn, every count read back
+   * - ``min_count``
+     - Minimum counts of 0, 1, 500, 3,000, 20,000 and 0xFFFFF
+   * - ``strobes``
+     - Three- and seven-strobe frames in turn, so a three-strobe frame loads over index rows that a seven-strobe frame left
+   * - ``credit``
+     - Verdicts held 3,000 to 6,000 cycles so four entries are taken, with frames of masked profiles, member frames and frames dispatched while disabled, none of which may wait for the credit
+   * - ``reset``
+     - Six resets in mid-update, each released with an ``ADAPT_BIN_ADDR`` read or write or an ``ADAPT_BIN_DATA`` read in the first cycle, which must be answered in its cycle after the sweep
+   * - ``member``
+     - Member frames alone (none may be counted), then mixed with host frames
+   * - ``reg_wait``
+     - Bin reads back to back during adds, updates with stalled set writes, and clears
+   * - ``mask_live``
+     - A mask bit cleared during an update of all 16 profiles, so later set writes to that profile are dropped
+   * - ``collide``
+     - A clear or a disable in the cycle of a dispatch, a result, a first payload beat or a verdict, or one to five cycles after it, on frames whose every add starts an update
+   * - ``stat_timing``
+     - Adds, drops, updates and a clear, with the cycle of every add and update start and of ``UPDATE`` checked
+
+A test named in ``dv/adapt/known_failing.txt`` (as ``TEST_ent`` or
+``TEST_cli``) is reported apart, with its reason. The list holds
+``stat_timing`` at both sizes: the RTL reports each add and update start one
+cycle after the cycle that the specification gives, and ``UPDATE`` reads 0 in
+the decay write cycle.
+
+The register file's refusal of a window value outside 12 to 22 cannot be
+reached here, because the testbench drives ``cfg_i`` directly.
 
 Coverage
 --------
@@ -1155,6 +1282,70 @@ last column names some of them.
      - Health monitor
      - The block followed by the count bound check is outside the table with senses counted
      - Health unit ``hot_sets``, ``pending_window``; top-level ``health_hot_set``
+   * - ``ks_adapt_frame.credit_held_c``
+     - LLR adaptation
+     - The credit is held for a counted frame while four entries are taken
+     - Adaptation unit ``credit``, ``verdict_order``, ``clear``, ``random``
+   * - ``ks_adapt_frame.flush_before_open_c``
+     - LLR adaptation
+     - A clear or a disable drops a counted frame before its first payload beat
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_queue.full_c``
+     - LLR adaptation
+     - All four queue entries are held
+     - Adaptation unit ``verdict_order``, ``credit``, ``random``
+   * - ``ks_adapt_queue.verdict_on_dropped_c``
+     - LLR adaptation
+     - A verdict frees the entry of a frame dropped earlier
+     - Adaptation unit ``clear``, ``disable``, ``collide``
+   * - ``ks_adapt_queue.unmatched_c``
+     - LLR adaptation
+     - A verdict whose context has no entry is ignored
+     - Adaptation unit ``unmatched``, ``random``
+   * - ``ks_adapt_queue.flush_with_passed_c``
+     - LLR adaptation
+     - A clear or a disable while a passed frame waits for its add
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_bins.clear_in_add_c``
+     - LLR adaptation
+     - A clear comes while an add is past its line read, so the add starts no update
+     - Adaptation unit ``collide``
+   * - ``ks_adapt_bins.read_beats_add_c``
+     - LLR adaptation
+     - A waiting bin read goes ahead of an add in the same cycle
+     - Adaptation unit ``reg_wait``, ``random``
+   * - ``ks_adapt_bins.read_in_update_c``
+     - LLR adaptation
+     - An ``ADAPT_BIN_DATA`` read waits while an update runs
+     - Adaptation unit ``reg_wait``
+   * - ``ks_adapt_update.clip_high_c``
+     - LLR adaptation
+     - A written value is clipped at +15
+     - Adaptation unit ``clip``
+   * - ``ks_adapt_update.clip_low_c``
+     - LLR adaptation
+     - A written value is clipped at -15
+     - Adaptation unit ``clip``
+   * - ``ks_adapt_update.group_empty_c``
+     - LLR adaptation
+     - An update finds no profile in its key's group
+     - Adaptation unit ``groups``
+   * - ``ks_adapt_update.wr_stall_c``
+     - LLR adaptation
+     - A set write waits for the profile unit
+     - Adaptation unit ``basic``, ``random``, ``mask_live``
+   * - ``ks_adapt.disable_flush_c``
+     - LLR adaptation
+     - A disable drops the frames not yet added
+     - Adaptation unit ``disable``, ``collide``, ``saturation``
+   * - ``ks_adapt.verdict_in_update_c``
+     - LLR adaptation
+     - A verdict of a queued frame comes while an update runs
+     - Adaptation unit ``verdict_order``, ``groups``, ``random``
+   * - ``ks_adapt.wr_masked_c``
+     - LLR adaptation
+     - A set write is taken while its profile's ``ADAPT_MASK`` bit is clear, so the profile unit drops it
+     - Adaptation unit ``mask_live``
 
 The three phase-one waits of the soft decoder and the double finish of the
 recovery output need shapes of traffic that the other tests do not make:
@@ -1296,6 +1487,14 @@ inputs:
   taken in a clear pulse cycle or while the table sweeps. Each is a sense,
   decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
   the clear pulse and the refresh ready are free.
+- Adaptation queue: contexts 0 to 3, enough to fill the four entries, and
+  zero counts. A frame opens an entry
+  only while ``room_o`` is high, never in a flush cycle and only after the
+  counts of the frame before it. Counts come only after an open. No verdict
+  comes for a frame whose counts are still on their way, or for a context
+  whose passed frame waits for its add, because recovery takes far longer
+  than an add waits before that context decodes again. The flush, the add
+  ready, the keys and the verdicts' pass bits are free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1307,6 +1506,25 @@ are checked as assertions of the pool and intake. The encoder order proofs
 remove the FIFO checks of their two- and three-entry queues of flops instead,
 so that the CRC and tag fields drop out of the model, and ``fifo_flops2`` and
 ``fifo_flops3`` prove those queues.
+
+The adaptation queue proof follows every context at the ports of
+``ks_adapt_queue``: idle, open, dropped while it waits for its verdict, or
+passed while it waits for its add, with the passed frames in verdict order.
+A verdict is applied in the cycle after its handshake, before a flush of the
+same cycle, as the queue's port table states. In every cycle ``drop_o`` must
+equal the frames that drop in it, an add must be the oldest passed frame with
+the key it opened with, a passed frame must be offered from that cycle on
+unless a flush comes, and ``room_o`` and ``queued_o`` must follow the entries
+held with no lag. So every counted frame is added once or dropped once, and
+the room that gives the credit back returns in the cycle after the verdict
+that frees an entry is matched, or after its add. The proof is bounded to 12
+cycles from reset, enough to fill the queue, match a verdict and free an
+entry. Unbounded ``abc pdr`` runs of the same harness, at eight contexts
+with the key check and at four without it, did not finish within 900
+seconds, and
+bounded runs past 12 cycles (``abc bmc3`` to 16 and 30, ``smtbmc`` with
+yices to 20 and bitwuzla to 24) did not finish within 9 minutes. None of
+them found a counterexample.
 
 The health table proof takes two facts as given. The fill checks of its
 16-entry refresh queue are proved by ``health_queue``, which keeps only those
@@ -1330,7 +1548,7 @@ senses counted, and an op on each of the five forwarded lines. The run fails
 when a cover is not reached.
 
 Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
-reset. With three jobs open neither ``abc pdr`` nor a deeper bounded run
+reset, and ``adapt_queue_bmc``, which checks 12. With three jobs open neither ``abc pdr`` nor a deeper bounded run
 finished within a few minutes. Three open jobs are needed to reach a slot that
 is complete again while its previous codeword still waits for release, and
 ``enc_order`` with two open jobs passes with the dispatch guard for that case
@@ -1452,6 +1670,12 @@ property named.
      - The fill matches the handshakes and the depth, ready only with room, valid only when filled
      - prove, ``abc pdr``
      - 2 s
+     - not tried
+   * - ``adapt_queue_bmc``
+     - ``ks_adapt_queue``, 4 entries, contexts 0 to 3
+     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held
+     - bmc to 12 cycles, ``abc bmc3``
+     - 90 s
      - not tried
 
 Mutants
