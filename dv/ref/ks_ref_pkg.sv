@@ -31,6 +31,7 @@ package ks_ref_pkg;
   // Settings that decide a decode or a read, with the cycle from which they applied
   typedef struct {
     longint unsigned cycle;
+    longint unsigned settle;
     int unsigned erased_thresh;
     int unsigned max_iter;
     ref_thresh_t thresh;
@@ -277,6 +278,7 @@ package ks_ref_pkg;
 
   function automatic void save_settings();
     now_set.cycle = cycle;
+    now_set.settle = cycle + SettingSlack;
     now_set.llr_version = llr_log_index.size();
     history.push_back(now_set);
   endfunction
@@ -630,13 +632,14 @@ package ks_ref_pkg;
     return $sformatf("ctx %0d seq %0d", t.ctx, t.seq);
   endfunction
 
-  // Settings entries that may have applied to a decision or frame start in [from, to]
+  // Settings entries that may have applied to a decision or frame start in [from, to]. An entry
+  // ends when the next one has surely landed, which an adapted LLR set may take long to do.
   function automatic void settings_options(longint unsigned from, longint unsigned to,
                                            output int options[$]);
     options.delete();
     for (int h = 0; h < history.size(); h++) begin
       bit ended_before;
-      ended_before = h + 1 < history.size() && history[h+1].cycle + SettingSlack <= from;
+      ended_before = h + 1 < history.size() && history[h+1].settle <= from;
       if (!ended_before && history[h].cycle <= to) options.push_back(h);
     end
   endfunction

@@ -87,6 +87,9 @@ module ks_tb_axi_mem
   err_range_t err_ranges[$];
   longint err_burst_number = -1;
 
+  // Hold every write response while set
+  bit hold_b = 0;
+
   // Read settings. A negative r_gap_fixed draws each gap at r_gap_percent, else every beat is
   // followed by exactly that many idle cycles.
   int unsigned ar_ready_percent = 80;
@@ -344,7 +347,8 @@ module ks_tb_axi_mem
         ks_ref_pkg::on_axi_resp(b_cur.addr, b_cur.len, b_cur.resp);
         bvalid_o <= 0;
       end
-      if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= ks_tb_pkg::cycle) begin
+      if ((!bvalid_o || bready_i) && b_q.size() > 0 && b_q[0].due <= ks_tb_pkg::cycle && !hold_b)
+          begin
         b_cur = b_q.pop_front();
         bvalid_o <= 1;
         bid_o <= '0;

@@ -95,6 +95,15 @@ tests=(
   "health_reset 210"
   "health_clear 211"
   "health_meet 212"
+  "adapt_basic 220"
+  "adapt_converge 221"
+  "adapt_clip 222"
+  "adapt_stripe 223"
+  "adapt_drop 224"
+  "adapt_groups 225"
+  "adapt_mask 226"
+  "adapt_race 227"
+  "adapt_reset 228"
 )
 
 case $build in
@@ -102,7 +111,10 @@ case $build in
     define=""
     tests+=("throughput 131" "throughput_health 132" "soft_rate 149" "program_throughput 186")
     ;;
-  cli) define="+define+KS_CLIENT" ;;
+  cli)
+    define="+define+KS_CLIENT"
+    tests+=("adapt_client 229")
+    ;;
   *)
     echo "unknown build '$build'"
     echo "0 passed, 1 failed"
@@ -152,9 +164,9 @@ else
         -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
         --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
         -f "$filelist" \
-        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv \
+        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
         dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv \
-        dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/top/tb_top.sv \
+        dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/tb/ks_tb_adapt.sv dv/top/tb_top.sv \
         --top-module tb_top -Mdir "$build_dir/obj" -o tb_top
   ) >"$build_dir/build.log" 2>&1
   if [[ $? -ne 0 || ! -x $build_dir/obj/tb_top ]]; then
@@ -245,7 +257,7 @@ export -f simulate compare_digests run_one
 export build_dir root timing_check
 
 # Start the longest tests first, so that the run does not end on one of them
-longest=(throughput throughput_health cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
+longest=(adapt_converge throughput throughput_health cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
   release_race stripe_one erased_run soft_interleave correctable)
 ordered=()
 for name in "${longest[@]}"; do

@@ -269,6 +269,41 @@ module tb_top;
       .refresh_i      (refresh)
   );
 
+  ks_tb_adapt #(
+      .HOST_CTX(HostCtx)
+  ) u_adapt (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .paddr_i     (paddr),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .pwdata_i    (pwdata),
+      .pready_i    (pready),
+      .prdata_i    (prdata),
+      .pslverr_i   (pslverr),
+      .freq_valid_i(freq_valid),
+      .freq_ready_i(freq_ready),
+      .freq_i      (freq),
+      .fd_tvalid_i (fd_tvalid),
+      .fd_tready_i (fd_tready),
+      .fd_tdata_i  (fd_tdata),
+      .fd_tlast_i  (fd_tlast),
+      .fd_tuser_i  (fd_tuser),
+      .awvalid_i   (awvalid),
+      .awready_i   (awready),
+      .awaddr_i    (awaddr),
+      .awlen_i     (awlen),
+      .wvalid_i    (wvalid),
+      .wready_i    (wready),
+      .bvalid_i    (bvalid),
+      .bready_i    (bready),
+      .bresp_i     (bresp),
+      .cpl_valid_i (cpl_valid),
+      .cpl_ready_i (cpl_ready),
+      .cpl_i       (cpl)
+  );
+
   ks_tb_apb u_apb (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -994,6 +1029,7 @@ module tb_top;
   `include "tb_prog_tests.svh"
   `include "tb_prog_flow_tests.svh"
   `include "tb_health_tests.svh"
+  `include "tb_adapt_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1103,6 +1139,17 @@ module tb_top;
   `KS_RUN_TEST(health_tests, health_clear)
   `KS_RUN_TEST(health_tests, health_meet)
   `KS_RUN_TEST(health_tests, throughput_health)
+
+  `KS_RUN_TEST(adapt_tests, adapt_basic)
+  `KS_RUN_TEST(adapt_tests, adapt_converge)
+  `KS_RUN_TEST(adapt_tests, adapt_clip)
+  `KS_RUN_TEST(adapt_tests, adapt_stripe)
+  `KS_RUN_TEST(adapt_tests, adapt_drop)
+  `KS_RUN_TEST(adapt_tests, adapt_groups)
+  `KS_RUN_TEST(adapt_tests, adapt_mask)
+  `KS_RUN_TEST(adapt_tests, adapt_race)
+  `KS_RUN_TEST(adapt_tests, adapt_reset)
+  `KS_RUN_TEST(adapt_tests, adapt_client)
 
   `undef KS_RUN_TEST
 
