@@ -178,3 +178,46 @@ only.
      - medium
      - A member makes a decode event only when recovery finishes it OK or UNCORRECTABLE from a decode result of its own and it was not told to stop. Recovery marks such a finish, and the top sends the event when stripe rebuild takes the finish.
      - ``health_stripe`` (RTL only, because it reads the member events inside the top), and the finish queue unit test ``random``
+
+LLR adaptation review
+---------------------
+
+The LLR adaptation unit, which rewrites the LLR table from the statistics of
+soft decodes, was reviewed in the same way before its RTL was written. Each
+case below changed the plan. The tests named are top-level tests and run on
+both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A1
+     - A key with index 0 seen 90 % of the time under a 0 and almost never under a 1 gives a value near 263 / 16, and a gain of 1.0 rounds it to +16. Written into a 5-bit entry it reads as -16, so the most confident zeros start as strong ones, the key's soft decodes stop converging and the unit never sees a frame that could repair the set.
+     - high
+     - Every value is clipped to -15 to +15, and the profile unit asserts that every value of a set write fits.
+     - ``adapt_clip`` (gain 0xFF, both limits reached on a seven- and a three-strobe key, read back through ``LLR_DATA``), and the unit tests
+   * - A2
+     - A stripe member's payload goes to stripe rebuild and gets no verdict from the write path, and a stopped member gets none either. Each would hold one of the four queue entries for good, and after four of them no payload credit is given and every later soft job hangs. Verdicts paired by order also give a frame an earlier frame's verdict after a clear or a disable dropped entries.
+     - high
+     - Member frames are never counted and never wait for the credit. Frames and verdicts are paired by context, a dropped entry keeps its place until its own verdict, an unmatched verdict is ignored, and a frame counts only if the unit was enabled at its dispatch.
+     - ``adapt_stripe`` (soft-decoded members and a second failing member, then twelve soft host jobs) and ``adapt_drop`` (clear and disable with four frames under held write responses and a fifth waiting for the credit, then failing verdicts)
+   * - A3
+     - TLC blocks use profile 2 and QLC blocks profile 5 with the same page types and buckets, so one key pools both media and QLC statistics set profile 2's values.
+     - medium
+     - Each profile has a 2-bit media group in the key (128 keys), and an update writes only the profiles of its group whose mask bit is set.
+     - ``adapt_groups`` (two profiles in two groups on a TLC and a QLC die)
+   * - A4
+     - An update starts with mask bit 3 set. Software clears the bit and loads profile 3's set, and the engine reaches profile 3 afterwards and overwrites it. A lowered window also waited for one more update at the old window.
+     - medium
+     - The mask is read when each set write is taken, and the window is compared at each add.
+     - ``adapt_mask`` (bit 14 cleared while the update runs, then profile 14 loaded by software)
+   * - A5
+     - Frames A and B share a key, and A's verdict starts an update while B waits for the soft decoder. Whether B fetches the old or the new set depends on internal timing, and so do its iterations and perhaps its status.
+     - medium
+     - Set writes come within a stated window after the write response that completes the verdict, and the specification lets a frame whose set fetch may fall in that window use either set. The reference model accepts either outcome there, and directed tests keep their frames out of the window.
+     - ``adapt_race`` (80 soft jobs of two keys during updates), and the directed tests, which run their frames one at a time

@@ -293,6 +293,26 @@ unless noted.
      - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
    * - ``throughput_health``
      - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
+   * - ``adapt_basic``
+     - Seven-strobe frames of one key (profile 1, page type 1, bucket 0) run one at a time, with ``ADAPT_WINDOW`` 12, ``ADAPT_MIN`` 32 and ``ADAPT_GAIN`` 0x2A, until two updates. Every one of the 2,048 bins, the adapted set and the sets of the three-strobe key, of page type 0 and of profile 0 (outside the mask) are read back and must equal the model, the adapted set must differ from the loaded one, and ``ADAPT_STATUS.LAST_KEY`` and the three adaptation counters must match
+   * - ``adapt_converge``
+     - Profile 0 (``ent_z256``, or ``cli_z128`` in the client build) with every channel value of magnitude 1 decodes 24 frames of page type 0 at the middle raw BER of the accuracy run (0.0150) with adaptation disabled. Eight frames at a raw BER of 0.0040 on another die of the same key then start the adaptation, because a flat table is a hard decision and cannot converge at 0.0150 on a code of rate 0.92. Another 24 frames at 0.0150 follow with adaptation on. The test prints both frame error counts and the adapted set beside the accuracy run's set, and it fails unless the errors fall
+   * - ``adapt_clip``
+     - ``ADAPT_GAIN`` 0xFF and ``ADAPT_MIN`` 1 drive a seven-strobe key and then a three-strobe key to both limits. Each adapted set must hold +15 and -15 and equal the model, no entry may read -16, and entries 4 to 7 of the three-strobe set keep the values written before the update
+   * - ``adapt_stripe``
+     - Two stripe jobs whose members are soft-decoded (``HARD_CTRL`` 0, ``READ_BUDGET`` 2, member dies at a raw BER of 0.010), the first with a second failing member, then twelve soft host jobs with adaptation enabled for the stripes' profile. The stripes must end UNCORRECTABLE and OK at step stripe, at least three member soft reads must be seen, and at least ten host jobs must complete OK with the bins and the set equal to the model
+   * - ``adapt_drop``
+     - Write responses held while four counted frames write their payloads, so that ``ADAPT_STATUS.QUEUE`` reads 4, and a fifth converged frame whose payload must wait for the credit. A clear must let the fifth payload go, ``STAT_ADAPT_DROPPED`` must read 5 and no frame may be added once the responses are released. Then two frames are added, three more wait under held responses and a disable drops them with the bins kept. Last come a frame that converges to a wrong codeword, a frame whose first write response is SLVERR and a frame that does not converge, each dropped once, and three frames that must be added with their own verdicts
+   * - ``adapt_groups``
+     - Profile 1 in media group 1 on a TLC die and profile 2 in group 2 on a QLC die, at the same page type and bucket, alternate until both keys have been updated. Only those two keys may be updated, their bins and both sets must equal the model, and profile 0 (group 0) keeps its loaded set
+   * - ``adapt_mask``
+     - Profiles 1 and 14 in the mask. The frame that starts an update writes its payload under held write responses, which are then released, and once ``ADAPT_STATUS.UPDATE`` reads 1 mask bit 14 is cleared and profile 14's set is written through ``LLR_DATA``. Profile 14, the last set write of the group, must read the software values, after that update and after a second one
+   * - ``adapt_race``
+     - 80 soft jobs of two keys on two dies, 0 to 1,500 cycles apart, with a channel latency of 100 to 1,200 cycles and ``ADAPT_WINDOW`` 12, so that soft reads fall inside update windows. Each completion is checked with either set allowed in the window, and the bins and sets must equal the model at the end. Fails unless there are four updates and three soft reads inside a window
+   * - ``adapt_reset``
+     - A reset while an update runs (``UPDATE`` read as 1), with an ``ADAPT_STATUS`` read (it must read 0x1) and an ``ADAPT_BIN_DATA`` read (it must read 0, and not before the sweep has ended) presented in the first cycle after it. Every adaptation register, counter and bin must then be at its reset value and the LLR table cleared, and adaptation after the reset runs to an update checked against the model
+   * - ``adapt_client``
+     - Client build only: Z = 32 frames on the 32 soft lanes, seven strobes to two updates and then three strobes to two more, each key's bins and set checked against the model
 
 Stripe rebuild in the model
 ---------------------------
@@ -346,6 +366,37 @@ every test stay where they were. The health tests start the monitor only after
 ``HEALTH_STATUS.SWEEP`` reads 0, because the specification gives the end of the
 sweep after reset only to within a few cycles, and the model fails an enabled
 event within four cycles of its estimate.
+
+LLR adaptation at the top level
+-------------------------------
+
+The adaptation model (``dv/tb/ks_tb_adapt.sv``) sits beside the scoreboard in
+``tb_top`` and follows the unit from the ports alone, with ``ks_ref_adapt`` as
+its engine. A soft read request of a host context opens a frame, whose planes
+on the flash data stream give each bit's soft index. The frame takes the
+settings (``ENABLE``, the profile's mask bit and group, ``SWEEP``) at the end
+of its read, and a change of them before the frame is surely dispatched fails
+the test. The frame is surely dispatched 300 cycles after its read ended once
+every earlier soft frame has left the decoder. The first payload burst
+written to the job's destination after the read ended starts the payload,
+unless a stripe member of the job's row has read since, in which case the
+payload is a rebuilt one. At the last write response the decoded bits are read
+from buffer memory, the CRC is checked and the frame's verdict is taken, and a
+passed frame is added and may start an update. A job that completes without a
+payload after its soft read did not converge.
+
+Every adapted set is also written into the scoreboard's LLR table. It is an
+option for any soft frame whose read ended before it surely landed, which is
+800 cycles after the completion of the job whose frame started the update, so
+a frame in the window may have decoded with either set. The model fails the
+test when a clear, a disable or a setting that an update takes could meet a
+frame's verdict, and it accepts either value of a profile whose mask bit is
+cleared while an update may still write it, until software writes the entry.
+Every ``ADAPT_BIN_DATA`` and ``LLR_DATA`` read outside an update window, in
+any test, is checked against the model, and ``ADAPT_STATUS.SWEEP`` against
+the sweeps after reset and after each clear. The AXI memory model can hold
+every write response (``hold_b``), which keeps frames waiting for their
+verdicts.
 
 Statistics saturation
 ---------------------

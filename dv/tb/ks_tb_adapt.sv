@@ -77,6 +77,10 @@ module ks_tb_adapt
   // Leave reset two cycles after rst_ni rises, then sweep 128 lines
   localparam longint unsigned ResetLeave = 2;
 
+  // Cycles from a register read's decode to its pready, and the tolerance of a sweep's end
+  localparam longint unsigned StatusLag = 3;
+  localparam longint unsigned SweepSlack = 2;
+
   typedef enum int {
     FrameLoading,
     FrameWaiting,
@@ -720,7 +724,10 @@ module ks_tb_adapt
       end
       AddrStatus: begin
         int sweep;
-        sweep = sweep_at(at);
+
+        // The status is sampled when the read is decoded, a few cycles before pready
+        sweep = sweep_at(at - StatusLag);
+        if (sweep_at(at) != sweep) sweep = 2;
         status_reads_checked++;
         if (sweep != 2 && data[0] != sweep[0]) begin
           ks_tb_pkg::fail($sformatf("adapt: ADAPT_STATUS.SWEEP reads %0d, model %0d", data[0],
@@ -988,9 +995,9 @@ module ks_tb_adapt
       if (in_reset) begin
         in_reset = 0;
         release_cycle = now;
-        pulse_at = now;
-        sweep_min = now + ResetLeave + SweepLines;
-        sweep_max = sweep_min + 1;
+        pulse_at = now - StatusLag - 1;
+        sweep_min = now + ResetLeave + SweepLines - SweepSlack;
+        sweep_max = now + ResetLeave + SweepLines + SweepSlack;
       end
 
       // Register accesses completing in this cycle

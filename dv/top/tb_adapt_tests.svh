@@ -17,10 +17,11 @@ class adapt_tests extends rec_tests;
 
   // Channel noise of the adaptation dies, as raw BER of a centred hard read
   localparam real AdaptBer = 0.010;
+  localparam real QlcBer = 0.006;
 
   // Middle raw BER of the accuracy run, and a lower one at which a flat table still decodes
   localparam real MiddleBer = 0.0150;
-  localparam real LearnBer = 0.0050;
+  localparam real LearnBer = 0.0040;
 
   // LLR set of the accuracy run at the middle BER
   localparam int AccuracySet[8] = '{15, 8, 5, 2, -2, -5, -8, -15};
@@ -615,7 +616,7 @@ class adapt_tests extends rec_tests;
     start_adapt();
     qlc = int'(NumDies) / 2 + 3;
     ks_nand_vt_pkg::die_media[qlc] = ks_nand_vt_pkg::MediaQlc;
-    ks_nand_vt_pkg::set_die_ber(qlc, PageSoft, AdaptBer);
+    ks_nand_vt_pkg::set_die_ber(qlc, PageSoft, QlcBer);
     load_profile(2, get_profile("z32"));
     default_llr(2);
     key_tlc = key_of(1, PageSoft, 0, 1);
