@@ -657,7 +657,8 @@ module ks_tb_adapt
     foreach (frames[i]) begin
       port_frame f;
       f = frames[i];
-      if (f.added && (f.c_cycle == 0 || at <= f.c_cycle + UpdateSettle)) return 0;
+      if (f.added && (f.c_cycle == 0 || at <= f.c_cycle + AddSettle)) return 0;
+      if (f.started_update && at <= f.c_cycle + UpdateSettle) return 0;
     end
     return 1;
   endfunction
@@ -977,7 +978,7 @@ module ks_tb_adapt
         frames_seen, frames_counted, frames_passed, frames_not_converged, update_count, flushes);
     $display(
         "adapt model: %0d bin reads and %0d LLR reads checked at the ports (%0d and %0d skipped in an update window), %0d status reads",
-        bin_reads_checked, bin_reads_skipped, llr_reads_checked, llr_reads_skipped,
+        bin_reads_checked, llr_reads_checked, bin_reads_skipped, llr_reads_skipped,
         status_reads_checked);
   endfunction
 

@@ -168,18 +168,20 @@ class adapt_tests extends rec_tests;
                    key, key_total(key), window));
   endtask
 
-  // Run frames one at a time until the model counts a number of updates
-  static task run_until_updates(input int number, input int updates, input int die = DieSoft,
+  // Run frames one at a time until the model counts a number of further updates
+  static task run_until_updates(input int number, input int more, input int die = DieSoft,
                                 input int page = PageSoft, input int most = 60);
     desc_t d;
     int n;
+    longint unsigned target;
     n = 0;
-    while (u_adapt.update_count < updates && n < most) begin
+    target = u_adapt.update_count + more;
+    while (u_adapt.update_count < target && n < most) begin
       run_one(number, die, page, d);
       n++;
     end
-    require(u_adapt.update_count >= updates, $sformatf(
-            "%0d updates after %0d frames, wanted %0d", u_adapt.update_count, n, updates));
+    require(u_adapt.update_count >= target, $sformatf(
+            "%0d updates in %0d frames, wanted %0d", u_adapt.update_count + more - target, n, more));
   endtask
 
   // Checks against the model
@@ -326,7 +328,7 @@ class adapt_tests extends rec_tests;
     set_strobes(3);
     reg_write(AddrLlrAddr, 32'(llr_index(1, PageSoft, 0, 0, 4)));
     for (int i = 4; i < 8; i++) reg_write(AddrLlrData, 32'(i - 10) & 32'h1F);
-    run_until_updates(1, 2);
+    run_until_updates(1, 1);
     wait_quiet("adapt_clip three");
     check_bins(key3, "adapt_clip three");
     check_set(1, PageSoft, 0, 0, "adapt_clip three", values);
@@ -406,7 +408,7 @@ class adapt_tests extends rec_tests;
     require(u_adapt.model.updates == 1, "one update");
 
     // The next update leaves profile 14 alone
-    run_until_updates(1, 2);
+    run_until_updates(1, 1);
     wait_quiet("adapt_mask second update");
     check_set(14, PageSoft, 0, 1, "adapt_mask profile 14 after a second update", values);
     require(values == soft_values, "profile 14 keeps the software values");
@@ -452,7 +454,9 @@ class adapt_tests extends rec_tests;
       held.push_back(d);
     end
     reg_expect(RegAdaptStatus, 32'h0000_0400, 32'h0000_0703, "ADAPT_STATUS with four held");
-    fifth = soft_job(1);
+
+    // The four held jobs take every recovery place of their die, so the fifth reads another
+    fifth = soft_job(1, DieSoftB);
     start = cycle;
     while (!u_adapt.read_done(int'(fifth.tag))) begin
       @(posedge clk);
@@ -732,7 +736,7 @@ class adapt_tests extends rec_tests;
     check_bins(key_of(0, PageSoft, 0, 1), "adapt_client seven");
     check_set(1, PageSoft, 0, 1, "adapt_client seven", values);
     set_strobes(3);
-    run_until_updates(1, 4);
+    run_until_updates(1, 2);
     wait_quiet("adapt_client three");
     check_bins(key_of(0, PageSoft, 0, 0), "adapt_client three");
     check_set(1, PageSoft, 0, 0, "adapt_client three", values);
