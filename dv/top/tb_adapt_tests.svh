@@ -371,8 +371,8 @@ class adapt_tests extends rec_tests;
       reg_read(RegAdaptStatus, status);
       running = status[1];
     end while (!running && cycle - start < 300);
-    note($sformatf("%s: update %sseen running %0d cycles after the responses were released",
-                   what, running ? "" : "not ", cycle - start));
+    note($sformatf("%s: update %s %0d cycles after the responses were released", what,
+                   running ? "seen running" : "not seen running", cycle - start));
   endtask
 
   // A mask bit cleared while an update runs, then the profile's set loaded by software
