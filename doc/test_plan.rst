@@ -293,6 +293,12 @@ unless noted.
      - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
    * - ``throughput_health``
      - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
+   * - ``adapt_converge``
+     - Soft frames of the Z = 128 profile ``cli_z128`` on the lower page of two TLC dies at a raw BER of 0.0150, the middle BER of the accuracy run, read with seven strobes 4 DAC steps apart at the centred levels. The LLR set starts at magnitudes 1 (1, 1, 1, 1, -1, -1, -1, -1). Twelve frames are decoded with the unit disabled. Frames then run one at a time with the unit enabled (window 2^12, minimum count 16, gain 0x14, counts halved) until four updates are made, the unit is disabled, and twelve more frames of the same kind are decoded. The adapted set read through ``LLR_DATA`` and the key's bins read through ``ADAPT_BIN_DATA`` must match the adaptation model, and ``STAT_ADAPT_FRAMES`` and ``STAT_ADAPT_DROPPED`` must count the learning frames that completed OK and those that did not. The test prints the frame errors of both batches and the adapted set beside the set that the rule of ``dv/accuracy/llr_table.py`` gives for the soft indices of all of the test's frames. It fails unless the errors fall and each adapted value has the sign of the generated one and lies within 3 of it. The enterprise profile ``ent_z256`` is not used, because with magnitudes 1 the soft decoder sees only the hard decision, and at this BER its rate of 0.92 is above the capacity of that channel: ``dv/accuracy/float_model.py --fixed`` fails all 40 frames that ``tb_frame_dump`` reads at this BER on seed 201 with that set, so the unit would never count one. On ``cli_z128`` it fails 33 of 40
+   * - ``adapt_stripe``
+     - The unit enabled with profiles 0 and 1 in the mask and a window that no key reaches, so that the bins hold plain sums. Stripe members on dies at a raw BER of 0.010 with ``READ_BUDGET`` = 2 and ``HARD_CTRL`` = 0, so that every member decodes its soft read. A stripe of width 5 with a second failing member must end UNCORRECTABLE and one of width 6 OK, and at least four member frames must converge. Eight soft host jobs then must all complete, at least six of them OK by soft decode. ``STAT_ADAPT_FRAMES`` must count exactly the host frames that completed OK by soft decode, ``STAT_ADAPT_DROPPED`` the other host frames (the stripe jobs' own reads among them) and ``STAT_ADAPT_UPDATES`` none. All 2,048 bins are read: the host jobs' key must hold the counts of their soft indices and payloads, worked out from the model's reads, and every other key must read zero
+   * - ``adapt_client``
+     - Client build only: Z = 32 frames on the 32 soft lanes, run one at a time with a window of 2^12, first with seven strobes until one update of the seven-strobe key, then with three strobes until one update of the three-strobe key. Before each frame the key's bins are read, and the set of each update must equal the update rule applied to those bins plus the frame's counts, for the entries whose count reaches the minimum, with the loaded value kept elsewhere. Indices 4 to 7 of the three-strobe set keep their loaded values, the seven-strobe set is not changed by the three-strobe update, and the model must allow exactly one value for every entry read
 
 Stripe rebuild in the model
 ---------------------------

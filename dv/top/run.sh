@@ -95,6 +95,8 @@ tests=(
   "health_reset 210"
   "health_clear 211"
   "health_meet 212"
+  "adapt_converge 240"
+  "adapt_stripe 241"
 )
 
 case $build in
@@ -102,7 +104,10 @@ case $build in
     define=""
     tests+=("throughput 131" "throughput_health 132" "soft_rate 149" "program_throughput 186")
     ;;
-  cli) define="+define+KS_CLIENT" ;;
+  cli)
+    define="+define+KS_CLIENT"
+    tests+=("adapt_client 242")
+    ;;
   *)
     echo "unknown build '$build'"
     echo "0 passed, 1 failed"
@@ -245,7 +250,7 @@ export -f simulate compare_digests run_one
 export build_dir root timing_check
 
 # Start the longest tests first, so that the run does not end on one of them
-longest=(throughput throughput_health cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
+longest=(adapt_converge throughput throughput_health cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
   release_race stripe_one erased_run soft_interleave correctable)
 ordered=()
 for name in "${longest[@]}"; do

@@ -994,6 +994,7 @@ module tb_top;
   `include "tb_prog_tests.svh"
   `include "tb_prog_flow_tests.svh"
   `include "tb_health_tests.svh"
+  `include "tb_adapt_flow_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1103,6 +1104,10 @@ module tb_top;
   `KS_RUN_TEST(health_tests, health_clear)
   `KS_RUN_TEST(health_tests, health_meet)
   `KS_RUN_TEST(health_tests, throughput_health)
+
+  `KS_RUN_TEST(adapt_flow_tests, adapt_converge)
+  `KS_RUN_TEST(adapt_flow_tests, adapt_stripe)
+  `KS_RUN_TEST(adapt_flow_tests, adapt_client)
 
   `undef KS_RUN_TEST
 
