@@ -293,10 +293,24 @@ unless noted.
      - Eight erases back to back, four times, while 60 reads of the same three blocks stream, which must take an erase while a read event waits at least once. An erase written right after a clear, while the sweep and the walk both run, and ten erases back to back, of which the first must take exactly two wait states and a later one must wait for room in the tracker's queue
    * - ``throughput_health``
      - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. On its seed 132 it misses the rate, as ``throughput`` does on that seed, and it is listed in ``dv/top/known_failing.txt``
+   * - ``adapt_basic``
+     - Seven-strobe frames of one key (profile 1, page type 1, bucket 0) run one at a time, with ``ADAPT_WINDOW`` 12, ``ADAPT_MIN`` 32 and ``ADAPT_GAIN`` 0x2A, until two updates. Every one of the 2,048 bins, the adapted set and the sets of the three-strobe key, of page type 0 and of profile 0 (outside the mask) are read back and must equal the model, the adapted set must differ from the loaded one, and ``ADAPT_STATUS.LAST_KEY`` and the three adaptation counters must match
    * - ``adapt_converge``
      - Soft frames of the Z = 128 profile ``cli_z128`` on the lower page of two TLC dies at a raw BER of 0.0150, the middle BER of the accuracy run, read with seven strobes 4 DAC steps apart at the centred levels. The LLR set starts at magnitudes 1 (1, 1, 1, 1, -1, -1, -1, -1). Twelve frames are decoded with the unit disabled. Frames then run one at a time with the unit enabled (window 2^12, minimum count 16, gain 0x14, counts halved) until four updates are made, the unit is disabled, and twelve more frames of the same kind are decoded. The adapted set read through ``LLR_DATA`` and the key's bins read through ``ADAPT_BIN_DATA`` must match the adaptation model, and ``STAT_ADAPT_FRAMES`` and ``STAT_ADAPT_DROPPED`` must count the learning frames that completed OK and those that did not. The test prints the frame errors of both batches and the adapted set beside the set that the rule of ``dv/accuracy/llr_table.py`` gives for the soft indices of all of the test's frames. It fails unless the errors fall and each adapted value has the sign of the generated one and lies within 3 of it. The enterprise profile ``ent_z256`` is not used, because with magnitudes 1 the soft decoder sees only the hard decision, and at this BER its rate of 0.92 is above the capacity of that channel: ``dv/accuracy/float_model.py --fixed`` fails all 40 frames that ``tb_frame_dump`` reads at this BER on seed 201 with that set, so the unit would never count one. On ``cli_z128`` it fails 33 of 40
+   * - ``adapt_clip``
+     - ``ADAPT_GAIN`` 0xFF and ``ADAPT_MIN`` 1 drive a seven-strobe key and then a three-strobe key to both limits. Each adapted set must hold +15 and -15 and equal the model, no entry may read -16, and entries 4 to 7 of the three-strobe set keep the values written before the update
    * - ``adapt_stripe``
      - The unit enabled with profiles 0 and 1 in the mask and a window that no key reaches, so that the bins hold plain sums. Stripe members on dies at a raw BER of 0.010 with ``READ_BUDGET`` = 2 and ``HARD_CTRL`` = 0, so that every member decodes its soft read. A stripe of width 5 with a second failing member must end UNCORRECTABLE and one of width 6 OK, and at least four member frames must converge. Eight soft host jobs then must all complete, at least six of them OK by soft decode. ``STAT_ADAPT_FRAMES`` must count exactly the host frames that completed OK by soft decode, ``STAT_ADAPT_DROPPED`` the other host frames (the stripe jobs' own reads among them) and ``STAT_ADAPT_UPDATES`` none. All 2,048 bins are read: the host jobs' key must hold the counts of their soft indices and payloads, worked out from the model's reads, and every other key must read zero
+   * - ``adapt_drop``
+     - Write responses held while four counted frames write their payloads, so that ``ADAPT_STATUS.QUEUE`` reads 4, and a fifth converged frame whose payload must wait for the credit. A clear must let the fifth payload go, ``STAT_ADAPT_DROPPED`` must read 5 and no frame may be added once the responses are released. Then two frames are added, three more wait under held responses and a disable drops them with the bins kept. Last come a frame that converges to a wrong codeword, a frame whose first write response is SLVERR and a frame that does not converge, each dropped once, and three frames that must be added with their own verdicts
+   * - ``adapt_groups``
+     - Profile 1 in media group 1 on a TLC die and profile 2 in group 2 on a QLC die, at the same page type and bucket, alternate until both keys have been updated. Only those two keys may be updated, their bins and both sets must equal the model, and profile 0 (group 0) keeps its loaded set
+   * - ``adapt_mask``
+     - Profiles 1 and 14 in the mask. The frame that starts an update writes its payload under held write responses, which are then released, and once ``ADAPT_STATUS.UPDATE`` reads 1 mask bit 14 is cleared and profile 14's set is written through ``LLR_DATA``. Profile 14, the last set write of the group, must read the software values, after that update and after a second one
+   * - ``adapt_race``
+     - 80 soft jobs of two keys on two dies, 0 to 1,500 cycles apart, with a channel latency of 100 to 1,200 cycles and ``ADAPT_WINDOW`` 12, so that soft reads fall inside update windows. Each completion is checked with either set allowed in the window, and the bins and sets must equal the model at the end. Fails unless there are four updates and three soft reads inside a window
+   * - ``adapt_reset``
+     - A reset while an update runs (``UPDATE`` read as 1), with an ``ADAPT_STATUS`` read (it must read 0x1) and an ``ADAPT_BIN_DATA`` read (it must read 0, and not before the sweep has ended) presented in the first cycle after it. Every adaptation register, counter and bin must then be at its reset value and the LLR table cleared, and adaptation after the reset runs to an update checked against the model
    * - ``adapt_client``
      - Client build only: Z = 32 frames on the 32 soft lanes, run one at a time with a window of 2^12, first with seven strobes until one update of the seven-strobe key, then with three strobes until one update of the three-strobe key. Before each frame the key's bins are read, and the set of each update must equal the update rule applied to those bins plus the frame's counts, for the entries whose count reaches the minimum, with the loaded value kept elsewhere. Indices 4 to 7 of the three-strobe set keep their loaded values, the seven-strobe set is not changed by the three-strobe update, and the model must allow exactly one value for every entry read
 
@@ -352,6 +366,37 @@ every test stay where they were. The health tests start the monitor only after
 ``HEALTH_STATUS.SWEEP`` reads 0, because the specification gives the end of the
 sweep after reset only to within a few cycles, and the model fails an enabled
 event within four cycles of its estimate.
+
+LLR adaptation at the top level
+-------------------------------
+
+The adaptation model (``dv/tb/ks_tb_adapt.sv``) sits beside the scoreboard in
+``tb_top`` and follows the unit from the ports alone, with ``ks_ref_adapt`` as
+its engine. A soft read request of a host context opens a frame, whose planes
+on the flash data stream give each bit's soft index. The frame takes the
+settings (``ENABLE``, the profile's mask bit and group, ``SWEEP``) at the end
+of its read, and a change of them before the frame is surely dispatched fails
+the test. The frame is surely dispatched 300 cycles after its read ended once
+every earlier soft frame has left the decoder. The first payload burst
+written to the job's destination after the read ended starts the payload,
+unless a stripe member of the job's row has read since, in which case the
+payload is a rebuilt one. At the last write response the decoded bits are read
+from buffer memory, the CRC is checked and the frame's verdict is taken, and a
+passed frame is added and may start an update. A job that completes without a
+payload after its soft read did not converge.
+
+Every adapted set is also written into the scoreboard's LLR table. It is an
+option for any soft frame whose read ended before it surely landed, which is
+800 cycles after the completion of the job whose frame started the update, so
+a frame in the window may have decoded with either set. The model fails the
+test when a clear, a disable or a setting that an update takes could meet a
+frame's verdict, and it accepts either value of a profile whose mask bit is
+cleared while an update may still write it, until software writes the entry.
+Every ``ADAPT_BIN_DATA`` and ``LLR_DATA`` read outside an update window, in
+any test, is checked against the model, and ``ADAPT_STATUS.SWEEP`` against
+the sweeps after reset and after each clear. The AXI memory model can hold
+every write response (``hold_b``), which keeps frames waiting for their
+verdicts.
 
 Statistics saturation
 ---------------------
