@@ -298,11 +298,11 @@ unless noted.
    * - ``adapt_basic``
      - Seven-strobe frames of one key (profile 1, page type 1, bucket 0) run one at a time, with ``ADAPT_WINDOW`` 12, ``ADAPT_MIN`` 32 and ``ADAPT_GAIN`` 0x2A, until two updates. Every one of the 2,048 bins, the adapted set and the sets of the three-strobe key, of page type 0 and of profile 0 (outside the mask) are read back and must equal the model, the adapted set must differ from the loaded one, and ``ADAPT_STATUS.LAST_KEY`` and the three adaptation counters must match
    * - ``adapt_converge``
-     - Profile 0 (``ent_z256``, or ``cli_z128`` in the client build) with every channel value of magnitude 1 decodes 24 frames of page type 0 at the middle raw BER of the accuracy run (0.0150) with adaptation disabled. Eight frames at a raw BER of 0.0040 on another die of the same key then start the adaptation, because a flat table is a hard decision and cannot converge at 0.0150 on a code of rate 0.92. Another 24 frames at 0.0150 follow with adaptation on. The test prints both frame error counts and the adapted set beside the accuracy run's set, and it fails unless the errors fall
+     - Soft frames of the Z = 128 profile ``cli_z128`` on the lower page of two TLC dies at a raw BER of 0.0150, the middle BER of the accuracy run, read with seven strobes 4 DAC steps apart at the centred levels. The LLR set starts at magnitudes 1 (1, 1, 1, 1, -1, -1, -1, -1). Twelve frames are decoded with the unit disabled. Frames then run one at a time with the unit enabled (window 2^12, minimum count 16, gain 0x14, counts halved) until four updates are made, the unit is disabled, and twelve more frames of the same kind are decoded. The adapted set read through ``LLR_DATA`` and the key's bins read through ``ADAPT_BIN_DATA`` must match the adaptation model, and ``STAT_ADAPT_FRAMES`` and ``STAT_ADAPT_DROPPED`` must count the learning frames that completed OK and those that did not. The test prints the frame errors of both batches and the adapted set beside the set that the rule of ``dv/accuracy/llr_table.py`` gives for the soft indices of all of the test's frames. It fails unless the errors fall and each adapted value has the sign of the generated one and lies within 3 of it. The enterprise profile ``ent_z256`` is not used, because with magnitudes 1 the soft decoder sees only the hard decision, and at this BER its rate of 0.92 is above the capacity of that channel: ``dv/accuracy/float_model.py --fixed`` fails all 40 frames that ``tb_frame_dump`` reads at this BER on seed 201 with that set, so the unit would never count one. On ``cli_z128`` it fails 33 of 40
    * - ``adapt_clip``
      - ``ADAPT_GAIN`` 0xFF and ``ADAPT_MIN`` 1 drive a seven-strobe key and then a three-strobe key to both limits. Each adapted set must hold +15 and -15 and equal the model, no entry may read -16, and entries 4 to 7 of the three-strobe set keep the values written before the update
    * - ``adapt_stripe``
-     - Two stripe jobs whose members are soft-decoded (``HARD_CTRL`` 0, ``READ_BUDGET`` 2, member dies at a raw BER of 0.010), the first with a second failing member, then twelve soft host jobs with adaptation enabled for the stripes' profile. The stripes must end UNCORRECTABLE and OK at step stripe, at least three member soft reads must be seen, and at least ten host jobs must complete OK with the bins and the set equal to the model
+     - The unit enabled with profiles 0 and 1 in the mask and a window that no key reaches, so that the bins hold plain sums. Stripe members on dies at a raw BER of 0.010 with ``READ_BUDGET`` = 2 and ``HARD_CTRL`` = 0, so that every member decodes its soft read. A stripe of width 5 with a second failing member must end UNCORRECTABLE and one of width 6 OK, and at least four member frames must converge. Eight soft host jobs then must all complete, at least six of them OK by soft decode. ``STAT_ADAPT_FRAMES`` must count exactly the host frames that completed OK by soft decode, ``STAT_ADAPT_DROPPED`` the other host frames (the stripe jobs' own reads among them) and ``STAT_ADAPT_UPDATES`` none. All 2,048 bins are read: the host jobs' key must hold the counts of their soft indices and payloads, worked out from the model's reads, and every other key must read zero
    * - ``adapt_drop``
      - Write responses held while four counted frames write their payloads, so that ``ADAPT_STATUS.QUEUE`` reads 4, and a fifth converged frame whose payload must wait for the credit. A clear must let the fifth payload go, ``STAT_ADAPT_DROPPED`` must read 5 and no frame may be added once the responses are released. Then two frames are added, three more wait under held responses and a disable drops them with the bins kept. Last come a frame that converges to a wrong codeword, a frame whose first write response is SLVERR and a frame that does not converge, each dropped once, and three frames that must be added with their own verdicts
    * - ``adapt_groups``
@@ -314,7 +314,7 @@ unless noted.
    * - ``adapt_reset``
      - A reset while an update runs (``UPDATE`` read as 1), with an ``ADAPT_STATUS`` read (it must read 0x1) and an ``ADAPT_BIN_DATA`` read (it must read 0, and not before the sweep has ended) presented in the first cycle after it. Every adaptation register, counter and bin must then be at its reset value and the LLR table cleared, and adaptation after the reset runs to an update checked against the model
    * - ``adapt_client``
-     - Client build only: Z = 32 frames on the 32 soft lanes, seven strobes to two updates and then three strobes to two more, each key's bins and set checked against the model
+     - Client build only: Z = 32 frames on the 32 soft lanes, run one at a time with a window of 2^12, first with seven strobes until one update of the seven-strobe key, then with three strobes until one update of the three-strobe key. Before each frame the key's bins are read, and the set of each update must equal the update rule applied to those bins plus the frame's counts, for the entries whose count reaches the minimum, with the loaded value kept elsewhere. Indices 4 to 7 of the three-strobe set keep their loaded values, the seven-strobe set is not changed by the three-strobe update, and the model must allow exactly one value for every entry read
 
 Stripe rebuild in the model
 ---------------------------

@@ -97,14 +97,14 @@ tests=(
   "health_meet 212"
   "health_disturb 213"
   "adapt_basic 220"
-  "adapt_converge 221"
   "adapt_clip 222"
-  "adapt_stripe 223"
   "adapt_drop 224"
   "adapt_groups 225"
   "adapt_mask 226"
   "adapt_race 227"
   "adapt_reset 228"
+  "adapt_converge 240"
+  "adapt_stripe 241"
 )
 
 case $build in
@@ -118,7 +118,7 @@ case $build in
     ;;
   cli)
     define="+define+KS_CLIENT"
-    tests+=("adapt_client 229")
+    tests+=("adapt_client 242")
     ;;
   *)
     echo "unknown build '$build'"

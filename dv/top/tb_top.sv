@@ -1033,6 +1033,7 @@ module tb_top;
   `include "tb_prog_flow_tests.svh"
   `include "tb_health_tests.svh"
   `include "tb_adapt_tests.svh"
+  `include "tb_adapt_flow_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1145,15 +1146,16 @@ module tb_top;
   `KS_RUN_TEST(health_tests, throughput_health)
 
   `KS_RUN_TEST(adapt_tests, adapt_basic)
-  `KS_RUN_TEST(adapt_tests, adapt_converge)
   `KS_RUN_TEST(adapt_tests, adapt_clip)
-  `KS_RUN_TEST(adapt_tests, adapt_stripe)
   `KS_RUN_TEST(adapt_tests, adapt_drop)
   `KS_RUN_TEST(adapt_tests, adapt_groups)
   `KS_RUN_TEST(adapt_tests, adapt_mask)
   `KS_RUN_TEST(adapt_tests, adapt_race)
   `KS_RUN_TEST(adapt_tests, adapt_reset)
-  `KS_RUN_TEST(adapt_tests, adapt_client)
+
+  `KS_RUN_TEST(adapt_flow_tests, adapt_converge)
+  `KS_RUN_TEST(adapt_flow_tests, adapt_stripe)
+  `KS_RUN_TEST(adapt_flow_tests, adapt_client)
 
   `undef KS_RUN_TEST
 
