@@ -6,7 +6,8 @@ who had only the requirements and the plan. They worked concrete cases through
 it and reported only faults they could show with a failing case. A second
 reading of the plan added cases 14 to 16, and the review of the program path
 added cases E1 to E4. Case E5 came from the specification of the program path,
-after that review. The table gives each case, its severity, what the design
+after that review. The reviews of the media health monitor and of the LLR
+adaptation added cases H1 to H7 and A1 to A5. The table gives each case, its severity, what the design
 does about it and the test or run that covers it.
 
 .. list-table::
