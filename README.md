@@ -13,11 +13,14 @@ descriptor, and it reads the data part from buffer memory, encodes the
 codeword and hands it to the channel sequencers. Beside the read path, a
 media health monitor counts the senses of every block and scores every
 decode outcome, and it asks you for a background refresh of a block that is
-losing margin.
+losing margin. An LLR adaptation unit counts the soft indices of every
+soft-decoded payload that passed its CRC and rewrites the LLR sets of the
+profiles that you select from those statistics.
 
-This is version 1.2 of both builds, and its `VERSION` register reads 1.2
-(0x00010002). It adds the media health monitor to version 1.1, which added
-the LDPC encoder of the program path to release 1.0.
+This is version 1.3 of both builds, and its `VERSION` register reads 1.3
+(0x00010003). It adds the LLR adaptation unit to version 1.2, which added the
+media health monitor to version 1.1, which added the LDPC encoder of the
+program path to release 1.0.
 Every feature below is built and runs at the top level of both builds. What
 was not run or not met is in the known-issues list at the end.
 
@@ -42,6 +45,9 @@ was not run or not met is in the known-issues list at the end.
  flash requests, completions,  --> media health monitor: event FIFOs, --> refresh requests
  member finishes                   score, health table, request queue
  HEALTH_ERASE writes ------------> monitor and threshold tracker (erase walk)
+
+ soft decoder dispatch, staging --> LLR adaptation: index buffer, counts, --> LLR set writes
+ reads, payload; verdicts           verdict queue, bins, update engine        to the profile unit
 ```
 
 | Interface | Direction | Carries |
@@ -117,6 +123,22 @@ was not run or not met is in the known-issues list at the end.
   walk of the table sends it. A `HEALTH_ERASE` write removes the block's
   entry and makes the tracker drop the block's stale offsets. The read path
   never waits on the refresh port.
+- An LLR adaptation unit (`ks_adapt`). For every converged soft-decoded host
+  frame of a profile in `ADAPT_MASK` whose payload was written with a
+  matching CRC, it counts the payload bits of each soft index and those
+  decoded as 1, in 24-bit saturating bins of 128 keys (media group, page
+  type, retention bucket, strobe set). Once a key holds 2^`ADAPT_WINDOW`
+  counted bits, it computes each index's channel value from the bins with
+  an exact integer rule, scaled by `ADAPT_GAIN` and clipped to -15 to +15,
+  writes the set of every masked profile of the key's media group, and
+  halves or clears the key's bins. Frames pair with their verdicts by
+  context, and a counted frame's payload waits for one of four queue
+  entries through a registered credit, so no frame is skipped. It never
+  changes a decode in flight. Its registers are `ADAPT_CTRL`,
+  `ADAPT_STATUS`, `ADAPT_MASK`, `ADAPT_GROUPS`, `ADAPT_WINDOW`, `ADAPT_MIN`,
+  `ADAPT_GAIN` and the bin window `ADAPT_BIN_ADDR` and `ADAPT_BIN_DATA`
+  (0x180 to 0x1A4), with the statistics `STAT_ADAPT_FRAMES`,
+  `STAT_ADAPT_DROPPED` and `STAT_ADAPT_UPDATES` and `CAP2.ADAPT`.
 
 The specification is `doc/interface.rst`. The design review and the tests that
 cover its findings are in `doc/design_review.rst`, the tests in
@@ -138,9 +160,9 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, LLR adaptation, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, and the health table with its refresh queue at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, the health table with its refresh queue, and the adaptation unit's verdict queue at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
 | `make soft-speed` | The soft decoder's cycles per iteration alone |
 | `make accuracy` | Soft decoder frame errors against a NumPy float model, every frame decoded by the RTL (about an hour on 8 cores, outside CI) |
