@@ -235,8 +235,8 @@ parasitics:
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
-| Tracker with the erase queue and walk, on the shared banked line memory (`ks_ram_banked`) | 14,335 | 32 | +870.9 ps | `make syn-tracker` | 505900a |
-| Media health monitor (`ks_health`, 1,024 sets), on the shared banked line memory | 29,145 | 32 | +1,193.8 ps | `make syn-health` | 505900a |
+| Tracker with the erase queue and walk, on the shared banked line memory (`ks_ram_banked`) | 14,335 | 32 | +870.9 ps | `make syn-tracker` | 23ada26 |
+| Media health monitor (`ks_health`, 1,024 sets), on the shared banked line memory | 29,145 | 32 | +1,193.8 ps | `make syn-health` | 23ada26 |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
 | Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
