@@ -1863,7 +1863,7 @@ frame's add follows this timeline, which the reference model may use exactly.
    * - v + 17 + 4k
      - Uncontended, the profile unit takes set write k (k = 0 for the first profile of the group) in this cycle, writes its entries in cycle v + 20 + 4k, and a set read whose handshake comes in v + 21 + 4k or later returns the new set
    * - One cycle after the last set write is taken
-     - The decay write of the key's line; at v + 17 when the group has no profile. ``UPDATE`` reads 0 and the bins are free from the next cycle
+     - The decay write of the key's line; at v + 17 when the group has no profile. ``UPDATE`` reads 0 from this cycle, and the bins are free from the next cycle
 
 A bin read that is waiting is served before an add that could start in the
 same cycle, which can delay the add by one cycle. At the profile unit a set

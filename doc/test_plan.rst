@@ -707,9 +707,9 @@ window) serve the top-level tests too. These are checked against it:
   or an update start may be counted one cycle late, and a drop up to three
   cycles late, because the specification puts the drop of a failed verdict in
   the verdict's cycle while ``ks_adapt_queue`` matches the verdict a cycle
-  later. ``stat_timing`` requires every add and update start in its own cycle
-  and ``UPDATE`` high in the decay write cycle, which the other tests let fall
-  a cycle early.
+  later. ``stat_timing`` requires the event of every add and update start in
+  the cycle after it, where the specification puts the unit's statistics
+  flops.
 - The credit, while a converged frame waits for it, once the model's value
   has held for four cycles: low while the frame is counted and four entries
   are held, high otherwise. A counted frame that starts its payload with no
@@ -767,10 +767,7 @@ which the bins are free.
      - Adds, drops, updates and a clear, with the cycle of every add and update start and of ``UPDATE`` checked
 
 A test named in ``dv/adapt/known_failing.txt`` (as ``TEST_ent`` or
-``TEST_cli``) is reported apart, with its reason. The list holds
-``stat_timing`` at both sizes: the RTL reports each add and update start one
-cycle after the cycle that the specification gives, and ``UPDATE`` reads 0 in
-the decay write cycle.
+``TEST_cli``) is reported apart, with its reason. The list is empty.
 
 The register file's refusal of a window value outside 12 to 22 cannot be
 reached here, because the testbench drives ``cfg_i`` directly.

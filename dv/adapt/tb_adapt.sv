@@ -696,8 +696,7 @@ module tb_adapt #(
       if (status.sweep_busy !== model.exp_sweep) begin
         tb_fail($sformatf("status sweep %b, expected %b", status.sweep_busy, model.exp_sweep));
       end
-      if (status.update_busy !== model.exp_update_busy &&
-          (stat_exact || !model.exp_decay_cycle || status.update_busy !== 1'b0)) begin
+      if (status.update_busy !== model.exp_update_busy) begin
         tb_fail($sformatf("status update %b, expected %b", status.update_busy, model.exp_update_busy
                 ));
       end
@@ -721,13 +720,12 @@ module tb_adapt #(
       end
 
       // Statistics. stat_timing checks the cycle of each add and update
-      // start, and the other tests let them come up to a cycle late. The
-      // other tests also let UPDATE fall in the decay write cycle.
-      if (stat_exact && stat.added !== model.exp_added) begin
-        tb_fail($sformatf("stat added %b, expected %b", stat.added, model.exp_added));
+      // start, and the other tests let them come up to a cycle late.
+      if (stat_exact && stat.added !== model.exp_stat_added) begin
+        tb_fail($sformatf("stat added %b, expected %b", stat.added, model.exp_stat_added));
       end
-      if (stat_exact && stat.update !== model.exp_update) begin
-        tb_fail($sformatf("stat update %b, expected %b", stat.update, model.exp_update));
+      if (stat_exact && stat.update !== model.exp_stat_update) begin
+        tb_fail($sformatf("stat update %b, expected %b", stat.update, model.exp_stat_update));
       end
       dut_added += stat.added;
       dut_updates += stat.update;

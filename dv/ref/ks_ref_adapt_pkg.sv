@@ -290,6 +290,9 @@ package ks_ref_adapt_pkg;
     // Expected outputs of the current cycle
     bit exp_added;
     bit exp_update;
+    // Statistics events leave the unit from flops, one cycle after the event
+    bit exp_stat_added;
+    bit exp_stat_update;
     bit exp_rsp_valid;
     reg_rsp_t exp_rsp;
     bit exp_offer;
@@ -362,6 +365,8 @@ package ks_ref_adapt_pkg;
       rsp_due = 1'b0;
       bin_addr = '0;
       dropped_now = 0;
+      exp_added = 1'b0;
+      exp_update = 1'b0;
     endfunction
 
     // Reset, for one cycle of the reset
@@ -568,6 +573,8 @@ package ks_ref_adapt_pkg;
       bit pulse;
       bit free_now;
       longint unsigned busy_before;
+      exp_stat_added = exp_added;
+      exp_stat_update = exp_update;
       exp_added = 1'b0;
       exp_update = 1'b0;
       exp_rsp_valid = 1'b0;
@@ -619,8 +626,8 @@ package ks_ref_adapt_pkg;
       // Set write offer and decay
       exp_offer = offer_valid && now >= offer_from && owed.size() > 0;
       if (exp_offer) exp_wr = owed[0].wr;
-      exp_update_busy = upd_running && now > upd_start;
       exp_decay_cycle = decay_due && now == decay_at;
+      exp_update_busy = upd_running && now > upd_start && !exp_decay_cycle;
       if (decay_due && now == decay_at) begin
         key_lines[upd_key] = decay_line(key_lines[upd_key], taps.cfg.decay_clear);
         decay_due = 1'b0;

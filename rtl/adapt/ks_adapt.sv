@@ -276,5 +276,6 @@ module ks_adapt
 
   `KS_COVER(disable_flush_c, enable_q && !cfg_i.enable)
   `KS_COVER(verdict_in_update_c, verd_valid_i && status_o.update_busy)
+  `KS_COVER(wr_masked_c, wr_valid_o && wr_ready_i && !cfg_i.mask[wr_o.key.profile])
 
 endmodule

@@ -370,5 +370,6 @@ module ks_adapt_bins
   `KS_ASSERT(upd_line_known_a, upd_start_o |-> !$isunknown(upd_line_o))
   `KS_COVER(read_beats_add_c, data_read && add_valid_i && bins_free)
   `KS_COVER(clear_in_add_c, clear_i && state_q != BinsIdle)
+  `KS_COVER(read_in_update_c, read_wait_q && state_q == BinsUpdate)
 
 endmodule

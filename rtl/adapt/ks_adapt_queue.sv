@@ -286,6 +286,7 @@ module ks_adapt_queue
   `KS_ASSERT_KNOWN(drop_known_a, drop_o)
 
   `KS_COVER(full_c, !room_o)
+  `KS_COVER(unmatched_c, verd_valid_q && !matched)
   `KS_COVER(verdict_on_dropped_c, matched && dropped_q[match_entry])
   `KS_COVER(flush_with_passed_c, flush_i && passed_q != '0)
 

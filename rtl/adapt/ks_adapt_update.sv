@@ -269,6 +269,8 @@ module ks_adapt_update
   // Every value written must fit the symmetric clip
   logic values_fit;
   logic counts_ordered;
+  logic [NumSoftIndex-1:0] clipped_high;
+  logic [NumSoftIndex-1:0] clipped_low;
   logic diffs_fit;
   wide_diff_t wide_diff;
   always_comb begin
@@ -279,6 +281,8 @@ module ks_adapt_update
       if (wr_o.mask[i]) begin
         values_fit &= wr_o.set[i] >= -llr_t'(MaxLlr) && wr_o.set[i] <= llr_t'(MaxLlr);
       end
+      clipped_high[i] = wr_o.mask[i] && round_q[i] > RoundW'(MaxLlr);
+      clipped_low[i]  = wr_o.mask[i] && round_q[i] < -RoundW'(MaxLlr);
       counts_ordered &= line_i.ones[i] <= line_i.bits[i];
       wide_diff = wide_diff_t'(index_diff_q[i]) + wide_diff_t'(class_diff_q);
       diffs_fit &= wide_diff >= -wide_diff_t'(MaxDiff) && wide_diff <= wide_diff_t'(MaxDiff);
@@ -300,5 +304,7 @@ module ks_adapt_update
   `KS_ASSERT(wr_known_a, wr_valid_o |-> !$isunknown(wr_o))
   `KS_COVER(group_empty_c, done_o && !wr_valid_o)
   `KS_COVER(wr_stall_c, wr_valid_o && !wr_ready_i)
+  `KS_COVER(clip_high_c, wr_valid_o && wr_ready_i && clipped_high != '0)
+  `KS_COVER(clip_low_c, wr_valid_o && wr_ready_i && clipped_low != '0)
 
 endmodule
