@@ -245,7 +245,7 @@ parasitics:
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
 | Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,611 | 136 | +536.7 ps | `make syn-ent` (its `enterprise_bb` row) | afb66e0 |
 | Enterprise build whole, version 1.2 with the monitor, unit netlists linked into the top | 1,980,843 | 731 | +536.7 ps | `make syn-ent` (units and link in one run) | afb66e0 |
-| Client build whole, version 1.1 (without the monitor) | 816,215 | 306 | +402.7 ps | `make syn-client` | 58e5cf4 |
+| Client build whole, version 1.2 with the monitor | 853,749 | 314 | +498.2 ps | `make syn-client` | afb66e0 |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
@@ -273,11 +273,11 @@ crosses a unit boundary. The hard decoder's early end of two-word cycles
 (fbc3cfe) came after this run, so the linked build holds the hard decoder
 before it, and that decoder is timed alone in its own row.
 
-For version 1.2 the monitor, the tracker, recovery, post-decode, the
-registers and the enterprise top with black boxes were synthesized again on
-the commits named, whose RTL of those units is this release's. The client
-build and the linked enterprise build were not, because their runs did not
-fit in memory beside the monitor's layout, so their rows hold version 1.1.
+For version 1.2 the monitor, the tracker, recovery, post-decode and the
+registers were synthesized again on the commits named. The client build
+was synthesized whole on afb66e0, after the enterprise runs and with no
+layout beside it. Its worst path is the same profile list address
+(+498.2 ps), and the next runs inside recovery (+904.1 ps).
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of
