@@ -1832,6 +1832,9 @@ the number of cores:
    * - ``health``
      - ``dv/health/tb_health.sv``, run at both sizes, and a row is killed when either run fails
      - 1,024 sets, then 256 sets
+   * - ``adapt``
+     - ``dv/adapt/tb_adapt.sv``, at the enterprise size only
+     - ``HOST_CTX`` = 256, ``MAX_Z`` = 256
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
@@ -1840,7 +1843,9 @@ The seeds are those of each suite's own run script. The encoder unit
 testbench counts its seeds from 600 in the order of its test list, as its run
 script does. The health monitor testbench gives the n-th test of its list the
 seed 3 + 10n at 1,024 sets and 5 + 10n at 256 sets, also as its run script
-does. A top-level row stops at three times its test's unmutated cycle count,
+does. The adaptation unit testbench gives the n-th test of its list
+the seed 7 + 10n at the enterprise size, as its run script does, and a row
+stops at the testbench's own limit of 3,000,000 cycles. A top-level row stops at three times its test's unmutated cycle count,
 plus 200,000 cycles. A health row stops, at each size, at three times the
 cycle stamp of the last line its test printed unmutated, plus 20,000 cycles,
 because the health testbench simulates only about 1,000 cycles a second and

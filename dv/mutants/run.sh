@@ -97,6 +97,11 @@ seed_of() {
       seed=$(sed -n "/^$list=(/,/)/p" "$script" | sed -e "s/^$list=//" | tr -d '()' |
         tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 3 + 10 * NR }')
       ;;
+    adapt)
+      # Count the enterprise seed from 7 in steps of 10 in the order of the suite's test list
+      seed=$(sed -n '/^all_tests=(/,/)/p' "$tree/dv/adapt/run.sh" | sed -e 's/all_tests=//' |
+        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 7 + 10 * NR }')
+      ;;
   esac
   echo "${seed:-}"
 }
@@ -160,6 +165,11 @@ build_model() {
       verilator "${vflags[@]}" -Mdir "$obj/cli" -GSETS=256 -f rtl/health/ks_health.f \
         dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_health_pkg.sv \
         dv/health/tb_health.sv --top-module tb_health
+      ;;
+    adapt)
+      verilator "${vflags[@]}" -GHOST_CTX=256 -GMAX_Z=256 -f rtl/adapt/ks_adapt.f \
+        dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_adapt_pkg.sv \
+        dv/adapt/tb_adapt.sv --top-module tb_adapt
       ;;
     member_path)
       verilator "${vflags[@]}" -Irtl/lib rtl/ks_pkg.sv rtl/lib/*.sv rtl/intake/ks_intake.sv \
