@@ -1913,6 +1913,18 @@ requests that the reference model expects still missing, and m42 fails the
 table's check that no event enters the pipeline before the sweep after reset
 ends. Each row's test is the one that the draw picked.
 
+The three adaptation unit rows m44 to m46 were drawn on the adaptation RTL of
+628e1cd with ``python3 dv/mutants/draw.py --add 3 --units adapt``, from the
+same fixed seed, and committed before any run. m44 and m46 are in the update
+engine and m45 in the frame tracker. They were run alone with
+``MUTANT_CORES=2 dv/mutants/run.sh build/mutants m44 m45 m46``, which killed
+all three in 312 s, of which 148 s were the unmutated build and its test.
+m44 offers the set write of profile 15 where the reference model expects the
+lowest member profile, and m45 counts a frame that the reference model skips,
+so the queue status differs. m46 never starts the update engine, and the
+unit's own assertion that its update status follows the engine fails. Each
+row's test is the one that the draw picked, ``adapt:random``.
+
 A full ``MUTANT_CORES=1 make mutants`` on the health integration (this branch
 merged with the top-level integration and its tests, the table re-pointed to
 the moved register and post-decode lines) killed 37 of the 39 rows and
@@ -2233,6 +2245,27 @@ the two equivalent.
      - control
      - ``health:many_sets``
      - Killed by the cycle watchdog
+   * - m44
+     - adapt
+     - ``ks_adapt_update.sv``
+     - stuck
+     - datapath
+     - ``adapt:random``
+     - Killed by a check
+   * - m45
+     - adapt
+     - ``ks_adapt_frame.sv``
+     - stuck
+     - control
+     - ``adapt:random``
+     - Killed by a check
+   * - m46
+     - adapt
+     - ``ks_adapt_update.sv``
+     - stuck
+     - control
+     - ``adapt:random``
+     - Killed by a check
 
 Gate-level check
 ----------------
