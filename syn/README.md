@@ -111,7 +111,7 @@ target, and `make synth` has not been run end to end.
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
 | `ks_postdec` | `make syn-postdec` | e057b83 | 24,438 | 0 | +699.1 | 4,311 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
-| `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
+| `ks_profile` (four map ports, with the set write port) | `make syn-profile` | 628e1cd | 19,437 | 27 | +629.2 | 4,758 |
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 23ada26 | 14,335 | 32 `fakeregfile_128x64` | +870.9 | 3,985 |
 | `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
@@ -139,8 +139,13 @@ and +550.4 ps. The tracker row holds the
 tracker's registered line macro inputs (19cbc71 and 217a5de). The intake,
 post-decode and stripe rows were taken on 8a1eb0a or e79d039. The only later
 RTL change that reaches these units is in the RAM branch of `ks_fifo`, which
-the 8a1eb0a units do not use. The register and profile rows were taken on
-557df57, with the encoder's ports, and their RTL has not changed since. The
+the 8a1eb0a units do not use. The register row was taken on 557df57, with
+the encoder's ports. The register file has since gained the adaptation unit's
+registers, and it has not been synthesized again. The profile row was taken on
+628e1cd, with the set write port of the adaptation unit. Its worst path runs
+from the command's profile register (`cmd_profile`) through 17 stages into an
+address pin of the list's `fakeram7_2048x39` macro. On 557df57, before that
+port, the profile had 19,520 cells and +802.2 ps. The
 encoder row was taken on 58e5cf4, whose intake counts each program job
 until its completion leaves the port and whose completion queue has eight
 places. Before that change it had 164,165 cells and +1,116.8 ps (e0413a1),
