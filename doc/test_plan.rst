@@ -1922,7 +1922,10 @@ all three in 312 s, of which 148 s were the unmutated build and its test.
 m44 offers the set write of profile 15 where the reference model expects the
 lowest member profile, and m45 counts a frame that the reference model skips,
 so the queue status differs. m46 never starts the update engine, and the
-unit's own assertion that its update status follows the engine fails. Each
+unit's own assertion that its update status follows the engine fails. A
+build of m46 with ``KS_ASSERT_OFF`` fails the same test on the testbench's
+check of the set write port (no write where the reference model expects one),
+so the kill does not rest on the design's assertions alone. Each
 row's test is the one that the draw picked, ``adapt:random``.
 
 A full ``MUTANT_CORES=1 make mutants`` on the health integration (this branch
