@@ -590,12 +590,12 @@ def pick_test(unit, path, text, macro):
             return "enc:read_errors"
         return "enc:random"
     if unit == "adapt":
-        for pattern, test in ((r"clear|flush", "adapt:clear"), (r"credit", "adapt:credit"),
-                              (r"window", "adapt:window"), (r"decay", "adapt:decay"),
-                              (r"clip|satur", "adapt:saturation"), (r"min_count", "adapt:min_count"),
-                              (r"strobe|plane", "adapt:strobes"), (r"verdict|fail", "adapt:failed")):
+        tests = ((r"clear|flush", "clear"), (r"credit", "credit"), (r"window", "window"),
+                 (r"decay", "decay"), (r"clip|satur", "saturation"), (r"min_count", "min_count"),
+                 (r"strobe|plane", "strobes"), (r"verdict|fail", "failed"))
+        for pattern, test in tests:
             if re.search(pattern, low):
-                return test
+                return "adapt:" + test
         return "adapt:random"
     return "top:clean"
 

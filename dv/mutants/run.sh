@@ -100,7 +100,8 @@ seed_of() {
     adapt)
       # Count the enterprise seed from 7 in steps of 10 in the order of the suite's test list
       seed=$(sed -n '/^all_tests=(/,/)/p' "$tree/dv/adapt/run.sh" | sed -e 's/all_tests=//' |
-        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 7 + 10 * NR }')
+        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' |
+        awk -v t="$test" '$1 == t { print 7 + 10 * NR }')
       ;;
   esac
   echo "${seed:-}"
