@@ -104,7 +104,7 @@ target, and `make synth` has not been run end to end.
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-ent` (its `soft_dec` row) | e0413a1 | 316,249 | 215 | +816.2 | 55,790 |
+| `ks_soft_dec` (128 lanes, Z up to 256, with the payload credit) | `make syn-soft-dec` | 628e1cd | 317,110 | 215 | +733.0 | 55,791 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_recovery` | `make syn-recovery` | e057b83 | 106,777 | 65 `fakeregfile_128x64` | +327.8 | 22,820 |
 | `ks_regs` | `make syn-regs` | 0edb200 | 34,430 | 0 | +933.5 | 5,261 |
@@ -156,6 +156,15 @@ ready (`arready_i`) into the fetch stage's room count (16 stages); on
 e0413a1 the same path had 11 stages and +1,118.5 ps with the same fetch
 RTL, so the mapping, not the change, made it longer. The partial
 linked run predates d137a4c and has not been run again.
+
+The soft decoder row was taken on 628e1cd, with the payload credit that the
+adaptation unit gives it (c555c6e). Its worst path is the one that the linked
+run shows inside it, from the unload column register (`col_q` in `u_unload`)
+through 19 stages to the read enable of an APP macro, now at +733.0 ps. Its
+`soft_dec` netlist from `make syn-ent` on e0413a1, which the linked row holds,
+had 316,249 cells, 215 macros, +816.2 ps and 55,790 endpoints. The enterprise
+top, client and linked rows predate the adaptation unit and have not been run
+on its RTL.
 
 The adaptation unit row was taken on c5da0fc. Its three `fakeram7_256x256`
 macros hold the index buffer and its six `fakeram7_128x64` macros the bins.
