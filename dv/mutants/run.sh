@@ -126,9 +126,10 @@ build_model() {
       verilator "${vflags[@]}" --timescale 1ps/1ps -Irtl/lib -Idv/top -f rtl/ks_ldpc_ent.f \
         dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv \
         dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
-        dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/tb/ks_tb_apb.sv \
-        dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv \
-        dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/top/tb_top.sv --top-module tb_top
+        dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
+        dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv \
+        dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv \
+        dv/tb/ks_tb_adapt.sv dv/top/tb_top.sv --top-module tb_top
       ;;
     lib)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib dv/lib/ks_lib_tb_pkg.sv \
