@@ -1829,6 +1829,9 @@ the number of cores:
    * - ``health``
      - ``dv/health/tb_health.sv``, run at both sizes, and a row is killed when either run fails
      - 1,024 sets, then 256 sets
+   * - ``adapt``
+     - ``dv/adapt/tb_adapt.sv``, at the enterprise size only
+     - ``HOST_CTX`` = 256, ``MAX_Z`` = 256
    * - ``top``
      - ``dv/top/tb_top.sv``
      - Enterprise build
@@ -1837,7 +1840,9 @@ The seeds are those of each suite's own run script. The encoder unit
 testbench counts its seeds from 600 in the order of its test list, as its run
 script does. The health monitor testbench gives the n-th test of its list the
 seed 3 + 10n at 1,024 sets and 5 + 10n at 256 sets, also as its run script
-does. A top-level row stops at three times its test's unmutated cycle count,
+does. The adaptation unit testbench gives the n-th test of its list
+the seed 7 + 10n at the enterprise size, as its run script does, and a row
+stops at the testbench's own limit of 3,000,000 cycles. A top-level row stops at three times its test's unmutated cycle count,
 plus 200,000 cycles. A health row stops, at each size, at three times the
 cycle stamp of the last line its test printed unmutated, plus 20,000 cycles,
 because the health testbench simulates only about 1,000 cycles a second and
@@ -1904,6 +1909,21 @@ sizes and its tests. m41 and m43 end on the testbench's drain limit, with
 requests that the reference model expects still missing, and m42 fails the
 table's check that no event enters the pipeline before the sweep after reset
 ends. Each row's test is the one that the draw picked.
+
+The three adaptation unit rows m44 to m46 were drawn on the adaptation RTL of
+628e1cd with ``python3 dv/mutants/draw.py --add 3 --units adapt``, from the
+same fixed seed, and committed before any run. m44 and m46 are in the update
+engine and m45 in the frame tracker. They were run alone with
+``MUTANT_CORES=2 dv/mutants/run.sh build/mutants m44 m45 m46``, which killed
+all three in 312 s, of which 148 s were the unmutated build and its test.
+m44 offers the set write of profile 15 where the reference model expects the
+lowest member profile, and m45 counts a frame that the reference model skips,
+so the queue status differs. m46 never starts the update engine, and the
+unit's own assertion that its update status follows the engine fails. A
+build of m46 with ``KS_ASSERT_OFF`` fails the same test on the testbench's
+check of the set write port (no write where the reference model expects one),
+so the kill does not rest on the design's assertions alone. Each
+row's test is the one that the draw picked, ``adapt:random``.
 
 A full ``MUTANT_CORES=1 make mutants`` on the health integration (this branch
 merged with the top-level integration and its tests, the table re-pointed to
@@ -2225,6 +2245,27 @@ the two equivalent.
      - control
      - ``health:many_sets``
      - Killed by the cycle watchdog
+   * - m44
+     - adapt
+     - ``ks_adapt_update.sv``
+     - stuck
+     - datapath
+     - ``adapt:random``
+     - Killed by a check
+   * - m45
+     - adapt
+     - ``ks_adapt_frame.sv``
+     - stuck
+     - control
+     - ``adapt:random``
+     - Killed by a check
+   * - m46
+     - adapt
+     - ``ks_adapt_update.sv``
+     - stuck
+     - control
+     - ``adapt:random``
+     - Killed by a check
 
 Gate-level check
 ----------------

@@ -97,6 +97,12 @@ seed_of() {
       seed=$(sed -n "/^$list=(/,/)/p" "$script" | sed -e "s/^$list=//" | tr -d '()' |
         tr -s ' \n' '\n' | grep -v '^$' | awk -v t="$test" '$1 == t { print 3 + 10 * NR }')
       ;;
+    adapt)
+      # Count the enterprise seed from 7 in steps of 10 in the order of the suite's test list
+      seed=$(sed -n '/^all_tests=(/,/)/p' "$tree/dv/adapt/run.sh" | sed -e 's/all_tests=//' |
+        tr -d '()' | tr -s ' \n' '\n' | grep -v '^$' |
+        awk -v t="$test" '$1 == t { print 7 + 10 * NR }')
+      ;;
   esac
   echo "${seed:-}"
 }
@@ -120,9 +126,10 @@ build_model() {
       verilator "${vflags[@]}" --timescale 1ps/1ps -Irtl/lib -Idv/top -f rtl/ks_ldpc_ent.f \
         dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv \
         dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
-        dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/tb/ks_tb_apb.sv \
-        dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv \
-        dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/top/tb_top.sv --top-module tb_top
+        dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
+        dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv \
+        dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv \
+        dv/tb/ks_tb_adapt.sv dv/top/tb_top.sv --top-module tb_top
       ;;
     lib)
       verilator "${vflags[@]}" --timescale 1ns/1ps +incdir+rtl/lib dv/lib/ks_lib_tb_pkg.sv \
@@ -160,6 +167,11 @@ build_model() {
       verilator "${vflags[@]}" -Mdir "$obj/cli" -GSETS=256 -f rtl/health/ks_health.f \
         dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_health_pkg.sv \
         dv/health/tb_health.sv --top-module tb_health
+      ;;
+    adapt)
+      verilator "${vflags[@]}" -GHOST_CTX=256 -GMAX_Z=256 -f rtl/adapt/ks_adapt.f \
+        dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_adapt_pkg.sv \
+        dv/adapt/tb_adapt.sv --top-module tb_adapt
       ;;
     member_path)
       verilator "${vflags[@]}" -Irtl/lib rtl/ks_pkg.sv rtl/lib/*.sv rtl/intake/ks_intake.sv \

@@ -104,17 +104,18 @@ target, and `make synth` has not been run end to end.
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
 | `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
-| `ks_soft_dec` (128 lanes, Z up to 256) | `make syn-ent` (its `soft_dec` row) | e0413a1 | 316,249 | 215 | +816.2 | 55,790 |
+| `ks_soft_dec` (128 lanes, Z up to 256, with the payload credit) | `make syn-soft-dec` | 628e1cd | 317,110 | 215 | +733.0 | 55,791 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_recovery` | `make syn-recovery` | e057b83 | 106,777 | 65 `fakeregfile_128x64` | +327.8 | 22,820 |
 | `ks_regs` | `make syn-regs` | 0edb200 | 34,430 | 0 | +933.5 | 5,261 |
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
 | `ks_postdec` | `make syn-postdec` | e057b83 | 24,438 | 0 | +699.1 | 4,311 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
-| `ks_profile` (four map ports) | `make syn-profile` | 557df57 | 19,520 | 27 | +802.2 | 4,693 |
+| `ks_profile` (four map ports, with the set write port) | `make syn-profile` | 628e1cd | 19,437 | 27 | +629.2 | 4,758 |
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 23ada26 | 14,335 | 32 `fakeregfile_128x64` | +870.9 | 3,985 |
 | `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
+| `ks_adapt` (256 host contexts, Z up to 256) | `make syn-adapt` | c5da0fc | 54,410 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +777.7 | not recorded |
 | `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
 | `ks_ldpc_ent` linked whole (version 1.1, without the monitor) | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
@@ -139,8 +140,13 @@ and +550.4 ps. The tracker row holds the
 tracker's registered line macro inputs (19cbc71 and 217a5de). The intake,
 post-decode and stripe rows were taken on 8a1eb0a or e79d039. The only later
 RTL change that reaches these units is in the RAM branch of `ks_fifo`, which
-the 8a1eb0a units do not use. The register and profile rows were taken on
-557df57, with the encoder's ports, and their RTL has not changed since. The
+the 8a1eb0a units do not use. The register row was taken on 557df57, with
+the encoder's ports. The register file has since gained the adaptation unit's
+registers, and it has not been synthesized again. The profile row was taken on
+628e1cd, with the set write port of the adaptation unit. Its worst path runs
+from the command's profile register (`cmd_profile`) through 17 stages into an
+address pin of the list's `fakeram7_2048x39` macro. On 557df57, before that
+port, the profile had 19,520 cells and +802.2 ps. The
 encoder row was taken on 58e5cf4, whose intake counts each program job
 until its completion leaves the port and whose completion queue has eight
 places. Before that change it had 164,165 cells and +1,116.8 ps (e0413a1),
@@ -150,6 +156,22 @@ ready (`arready_i`) into the fetch stage's room count (16 stages); on
 e0413a1 the same path had 11 stages and +1,118.5 ps with the same fetch
 RTL, so the mapping, not the change, made it longer. The partial
 linked run predates d137a4c and has not been run again.
+
+The soft decoder row was taken on 628e1cd, with the payload credit that the
+adaptation unit gives it (c555c6e). Its worst path is the one that the linked
+run shows inside it, from the unload column register (`col_q` in `u_unload`)
+through 19 stages to the read enable of an APP macro, now at +733.0 ps. Its
+`soft_dec` netlist from `make syn-ent` on e0413a1, which the linked row holds,
+had 316,249 cells, 215 macros, +816.2 ps and 55,790 endpoints. The enterprise
+top, client and linked rows predate the adaptation unit and have not been run
+on its RTL.
+
+The adaptation unit row was taken on c5da0fc. Its three `fakeram7_256x256`
+macros hold the index buffer and its six `fakeram7_128x64` macros the bins.
+Its ten worst paths start at the window setting (`cfg_i.window`) and run
+through the compare of the bins into the update engine. Its endpoint count
+was not recorded. With 54,410 cells the unit is over 40,000, so it is not
+laid out at full size.
 
 The linked run holds the top with the encoder, three hard decoders, the soft
 decoder, staging and recovery, and it times every path between them. On
