@@ -206,7 +206,7 @@ unless noted.
    * - ``log_saturate``
      - The error log filled with 32 entries, then 65,835 more refused accesses (unmapped reads and writes, read-only writes and refused values), so that the lost count of ``ERRLOG_STATUS`` passes its largest value. The count must read 0xFFFF, be cleared by that read and count from zero again, the log must hold the 32 oldest entries in order, and a new entry must be kept once the log is read empty. ``IRQ_STATUS`` must show the overflow without a new entry while the log is full
    * - ``write_map``
-     - A write to each of the 4,096 APB addresses, aligned or not. A writable register gets its own value back and must accept it, and every other write must end with PSLVERR, the log entry that the register map names (``ErrApbUnmapped`` with the write bit, ``ErrApbReadOnly``, or ``ErrProfileState`` for an entry with no load open) and no change to any register, which is checked against a snapshot of every readable register after each 512 addresses. A write to ``ERRLOG_DATA`` must not pop the head, and a write to ``ERRLOG_STATUS`` must not clear the lost count. ``PROF_CMD`` and ``LLR_DATA`` are left out, because a write to them acts. The health registers follow the same rules: ``HEALTH_CTRL`` is also written with ``CLEAR`` set, which must read back without it and end its sweep with ``HEALTH_STATUS`` as before, and one ``HEALTH_ERASE`` write of a random block must read back 0, let ``WALK`` fall and add one to ``STAT_ERASES``. In the client build a ``HEALTH_ERASE`` with die 32 must be refused with ``ErrApbValue``
+     - A write to each of the 4,096 APB addresses, aligned or not. A writable register gets its own value back and must accept it, and every other write must end with PSLVERR, the log entry that the register map names (``ErrApbUnmapped`` with the write bit, ``ErrApbReadOnly``, or ``ErrProfileState`` for an entry with no load open) and no change to any register, which is checked against a snapshot of every readable register after each 512 addresses. A write to ``ERRLOG_DATA`` must not pop the head, and a write to ``ERRLOG_STATUS`` must not clear the lost count. ``PROF_CMD``, ``LLR_DATA`` and ``ADAPT_BIN_DATA`` are left out, because an access to them acts, and ``ADAPT_BIN_DATA`` is also left out of the snapshot, because a read advances ``ADAPT_BIN_ADDR``. The adaptation registers are written with their own values like the others. The health registers follow the same rules: ``HEALTH_CTRL`` is also written with ``CLEAR`` set, which must read back without it and end its sweep with ``HEALTH_STATUS`` as before, and one ``HEALTH_ERASE`` write of a random block must read back 0, let ``WALK`` fall and add one to ``STAT_ERASES``. In the client build a ``HEALTH_ERASE`` with die 32 must be refused with ``ErrApbValue``
    * - ``rec_regs``
      - Reset values and read-back of the recovery, soft-read, tracker and retry table registers, every refused value with PSLVERR and ``ErrApbValue`` (``READ_BUDGET`` of 0 and above 12 included) with the register kept, read-only counters, and a tracker clear with ``TRACKER_STATUS.BUSY`` seen and cleared
    * - ``recovery_bound``

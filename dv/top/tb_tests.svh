@@ -2063,19 +2063,23 @@ class top_tests extends top_env;
     if (addr >= AddrStatReads && addr <= AddrStatTimeouts) return MapReadOnly;
     if (addr >= AddrStatProgCplBase && addr < AddrStatProgCplBase + 12'h00C) return MapReadOnly;
     if (addr >= AddrStatRefreshRd && addr <= AddrStatErases) return MapReadOnly;
+    if (addr >= AddrStatAdaptFrames && addr <= AddrStatAdaptUpdates) return MapReadOnly;
     case (addr)
       AddrId, AddrVersion, AddrCap0, AddrCap1, AddrCap2, AddrStatus, AddrSlotStatus, AddrProfStatus,
           AddrProfValid, AddrProfEncodable, AddrTrackerStatus, AddrHealthStatus, AddrErrlogData,
-          AddrErrlogStatus:
+          AddrErrlogStatus, AddrAdaptStatus:
       return MapReadOnly;
       AddrControl, AddrIrqStatus, AddrIrqEnable, AddrHardCtrl, AddrHardThresh0, AddrHardThresh1,
           AddrSoftCtrl, AddrErasedThresh, AddrReadTimeout, AddrSlotReserve, AddrReadBudget,
           AddrRetryCount, AddrValleyCtrl, AddrValleyRange, AddrRecoveryPerDie, AddrSoftRead,
           AddrTrackerCtrl, AddrTrackerSplit, AddrHealthCtrl, AddrHealthRdThresh,
           AddrHealthRetThresh, AddrHealthStepW0, AddrHealthStepW1, AddrHealthTermW,
-          AddrHealthErase, AddrStatClear:
+          AddrHealthErase, AddrStatClear, AddrAdaptCtrl, AddrAdaptMask, AddrAdaptGroups,
+          AddrAdaptWindow, AddrAdaptMin, AddrAdaptGain:
       return MapWritable;
-      AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData: return MapProfile;
+      AddrProfCmd, AddrProfGeom, AddrProfEntry, AddrLlrAddr, AddrLlrData, AddrAdaptBinAddr,
+          AddrAdaptBinData:
+      return MapProfile;
       default: return MapUnmapped;
     endcase
   endfunction
@@ -2087,7 +2091,8 @@ class top_tests extends top_env;
       logic [ApbAddrW-1:0] addr;
       addr = ApbAddrW'(a);
       if (map_kind(addr) == MapUnmapped || addr == AddrErrlogData || addr == AddrErrlogStatus ||
-          addr == AddrIrqStatus || addr == AddrProfCmd || addr == AddrLlrData) begin
+          addr == AddrIrqStatus || addr == AddrProfCmd || addr == AddrLlrData ||
+          addr == AddrAdaptBinData) begin
         continue;
       end
       reg_read(addr, values[addr]);
@@ -2202,13 +2207,13 @@ class top_tests extends top_env;
           accepted++;
         end
         default: begin
-          // Leave the profile commands and LLR data to their own tests, because they act
+          // Leave the profile commands, LLR data and bin data to their own tests, because they act
           if (addr == AddrProfEntry) begin
             reg_write_refused(addr, 32'h0, ErrProfileState, 24'h0, "entry with no load open");
             reg_expect(AddrProfStatus, saved[AddrProfStatus], '1,
                        "PROF_STATUS after an entry with no load open");
             refused++;
-          end else if (addr == AddrProfGeom || addr == AddrLlrAddr) begin
+          end else if (addr == AddrProfGeom || addr == AddrLlrAddr || addr == AddrAdaptBinAddr) begin
             reg_read(addr, data);
             reg_write(addr, data);
             reg_expect(addr, data, '1, "register written with its value");
