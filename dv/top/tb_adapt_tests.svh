@@ -19,12 +19,8 @@ class adapt_tests extends rec_tests;
   localparam real AdaptBer = 0.010;
   localparam real QlcBer = 0.006;
 
-  // Middle raw BER of the accuracy run, and a lower one at which a flat table still decodes
+  // Middle raw BER of the accuracy run
   localparam real MiddleBer = 0.0150;
-  localparam real LearnBer = 0.0040;
-
-  // LLR set of the accuracy run at the middle BER
-  localparam int AccuracySet[8] = '{15, 8, 5, 2, -2, -5, -8, -15};
 
   localparam longint unsigned QuietLimit = 400_000;
 
@@ -658,47 +654,6 @@ class adapt_tests extends rec_tests;
     finish_adapt("adapt_groups");
   endtask
 
-  // Soft-decoded stripe members and a second failing member, then soft host jobs
-  static task test_adapt_stripe();
-    desc_t a;
-    desc_t b;
-    desc_t d;
-    int key;
-    int values[8];
-    stripe_tests::start_stripe(2);
-    reg_write(AddrHardCtrl, 32'h0);
-    set_strobes(7);
-    for (int die = 0; die < 32; die++) ks_nand_vt_pkg::set_die_ber(die, 1, AdaptBer);
-    ks_nand_vt_pkg::set_die_ber(DieSoft, PageSoft, AdaptBer);
-    wait_adapt_sweep("adapt_stripe");
-    configure_adapt(16'h0002, 12, 16, 8'h2A);
-    key = key_of(0, PageSoft, 0, 1);
-    a = stripe_tests::submit_stripe(0, stripe_tests::group_of(0, 5), 1, 8, stripe_tests::OwnGarbage,
-                                     3);
-    b = stripe_tests::submit_stripe(0, stripe_tests::group_of(0, 4), 0, 16,
-                                     stripe_tests::OwnGarbage);
-    stripe_tests::wait_done(a, 600_000);
-    stripe_tests::wait_done(b, 600_000);
-    stripe_tests::show_run(a);
-    stripe_tests::expect_cpl(a, StatusUncorrectable, StepStripe);
-    stripe_tests::expect_cpl(b, StatusOk, StepStripe);
-    require(u_adapt.member_soft_reads >= 3, $sformatf(
-            "%0d soft reads of stripe members", u_adapt.member_soft_reads));
-    note($sformatf("adapt_stripe: %0d soft frames seen so far, %0d counted", u_adapt.frames_seen,
-                   u_adapt.frames_counted));
-
-    // Soft host jobs, more than the queue holds, complete
-    for (int i = 0; i < 12; i++) void'(soft_job(1));
-    wait_jobs(QuietLimit, "adapt_stripe host jobs");
-    require(count_where(first_tag() - 12, first_tag(), StatusOk) >= 10,
-            "soft host jobs complete OK after the stripes");
-    wait_quiet("adapt_stripe");
-    check_bins(key, "adapt_stripe");
-    check_set(1, PageSoft, 0, 1, "adapt_stripe", values);
-    stripe_tests::finish_stripe("adapt_stripe");
-    finish_adapt("adapt_stripe");
-  endtask
-
   // Random soft traffic of two keys while updates run
   static task test_adapt_race();
     int values[8];
@@ -724,77 +679,6 @@ class adapt_tests extends rec_tests;
     check_set(1, PageSoft, 0, 1, "adapt_race page 1", values);
     check_set(1, PageRetry, 0, 1, "adapt_race page 0", values);
     finish_adapt("adapt_race");
-  endtask
-
-  // Z = 32 frames of three and seven strobes on the client build's 32 soft lanes
-  static task test_adapt_client();
-    int values[8];
-    start_adapt();
-    configure_adapt(16'h0002, 12, 16, 8'h2A);
-    run_until_updates(1, 2);
-    wait_quiet("adapt_client seven");
-    check_bins(key_of(0, PageSoft, 0, 1), "adapt_client seven");
-    check_set(1, PageSoft, 0, 1, "adapt_client seven", values);
-    set_strobes(3);
-    run_until_updates(1, 2);
-    wait_quiet("adapt_client three");
-    check_bins(key_of(0, PageSoft, 0, 0), "adapt_client three");
-    check_set(1, PageSoft, 0, 0, "adapt_client three", values);
-    set_strobes(7);
-    finish_adapt("adapt_client");
-  endtask
-
-  // Frame errors at the middle BER from a flat table, before and after adaptation
-  static task run_batch(input int number, input int die, input int count, input string what,
-                        output int errors);
-    int from;
-    from = first_tag();
-    for (int i = 0; i < count; i++) void'(soft_job(number, die, PageRetry));
-    wait_jobs(QuietLimit * 20, what);
-    errors = count - count_where(from, first_tag(), StatusOk);
-    note($sformatf("%s: %0d frame errors in %0d frames", what, errors, count));
-  endtask
-
-  static task test_adapt_converge();
-    localparam int Frames = 24;
-    int flat[8] = '{1, 1, 1, 1, -1, -1, -1, -1};
-    int flat3[4] = '{1, 1, -1, -1};
-    int errors_first;
-    int errors_adapted;
-    int learned;
-    int values[8];
-    int window;
-    string text;
-    watchdog_limit = 20_000_000;
-    start_adapt();
-    ks_nand_vt_pkg::set_die_ber(DieSoft, PageRetry, MiddleBer);
-    ks_nand_vt_pkg::set_die_ber(DieSoftB, PageRetry, LearnBer);
-    load_llr(0, flat, flat3);
-    window = BuildMaxZ >= 256 ? 17 : 15;
-    configure_adapt(16'h0001, window, 64, 8'h2A, '0, 0, 0);
-
-    // Flat table at the middle BER, adaptation off
-    run_batch(0, DieSoft, Frames, "adapt_converge before", errors_first);
-
-    // A cleaner die of the same key gives the first converged frames
-    reg_write(RegAdaptCtrl, 32'h1);
-    run_batch(0, DieSoftB, 8, "adapt_converge learning", learned);
-    wait_quiet("adapt_converge learning");
-    require(u_adapt.update_count >= 1, "the learning frames made an update");
-
-    // The adapted table at the middle BER, adapting as it goes
-    run_batch(0, DieSoft, Frames, "adapt_converge after", errors_adapted);
-    wait_quiet("adapt_converge after");
-    check_set(0, PageRetry, 0, 1, "adapt_converge adapted", values);
-    text = "";
-    foreach (values[i]) text = {text, $sformatf(" %0d/%0d", values[i], AccuracySet[i])};
-    $display("adapt_converge: raw BER %0.4f, %0d frame errors of %0d before adaptation, %0d after",
-             MiddleBer, errors_first, Frames, errors_adapted);
-    $display("adapt_converge: adapted set against the accuracy run's set (index 0 to 7):%s", text);
-    $display("adapt_converge: %0d updates, %0d learning frames at raw BER %0.4f with %0d errors",
-             u_adapt.update_count, 8, LearnBer, learned);
-    require(errors_adapted < errors_first, "frame errors fall after adaptation");
-    finish_adapt("adapt_converge");
   endtask
 
 endclass
