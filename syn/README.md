@@ -103,7 +103,8 @@ target, and `make synth` has not been run end to end.
 
 | Unit | Make target | Taken on | Cells | Macros | Worst slack (ps) | Endpoints |
 |---|---|---|---|---|---|---|
-| `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_hard_dec` (256 lanes) | `make syn-hard-dec`, `make syn-ent` | 63e2a54, e0413a1, afb66e0 | 327,928 | 44 `fakeregfile_128x64` | +1,187.2 | 25,163 |
+| `ks_hard_dec` (256 lanes), with the early end of two-word cycles | `make syn-hard-dec` | fbc3cfe | 329,486 | 52 | +1,149.2 | not read |
 | `ks_soft_dec` (128 lanes, Z up to 256, with the payload credit) | `make syn-soft-dec` | 628e1cd | 317,110 | 215 | +733.0 | 55,791 |
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_recovery` | `make syn-recovery` | e057b83 | 106,777 | 65 `fakeregfile_128x64` | +327.8 | 22,820 |
@@ -117,8 +118,11 @@ target, and `make synth` has not been run end to end.
 | `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
 | `ks_adapt` (256 host contexts, Z up to 256) | `make syn-adapt` | c5da0fc | 54,410 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +777.7 | not recorded |
 | `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
+| `ks_ldpc_cli` (client build whole, version 1.2 with the monitor) | `make syn-client` | afb66e0 | 853,749 | 314 | +498.2 | 143,764 |
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
+| `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-ent` | afb66e0 | 322,611 | 136 | +536.7 | 54,430 |
 | `ks_ldpc_ent` linked whole (version 1.1, without the monitor) | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
+| `ks_ldpc_ent` linked whole (version 1.2 with the monitor) | `make syn-ent` | afb66e0 | 1,980,843 | 731 | +536.7 | 274,908 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
 The rows taken on 58e5cf4, e0413a1 and 63e2a54 hold the RTL of their
@@ -186,6 +190,19 @@ registers (+846.8 ps). None of the
 ten worst start and end pairs crosses a unit boundary. The recovery paths
 have more slack than in `make syn-recovery`, because there its inputs carry a
 30 percent port budget.
+
+On afb66e0, the RTL of version 1.2 with the shared banked line memory,
+`make syn-ent KS_SYN_JOBS=3` synthesized the four units and the top with
+the monitor again and linked them in 25 minutes, with no layout beside it.
+The hard decoder, soft decoder, staging and recovery came out as on
+e0413a1. The linked run's worst path is the profile list address into its
+macro (+536.7 ps), and the next runs in recovery from its context RAM's
+init flag into the forwarding registers (+773.6 ps). `make syn-client` on
+the same commit took 40 minutes after it, and its worst path is the same
+profile list address (+498.2 ps). The hard decoder's early end of two-word
+cycles (fbc3cfe) and the LLR adaptation unit came after these runs, so
+neither whole build holds them. The hard decoder with that change is timed
+alone, and so is the adaptation unit.
 
 On a loaded 8-core machine, a run took 72 minutes for the hard decoder, 29 to
 31 minutes for the soft decoder, 34 minutes for staging, 25 minutes for
