@@ -188,8 +188,10 @@ program counters and the top's program ports, and 58e5cf4 makes the
 encoder's intake count each program job until its completion leaves the
 port. Version 1.2 adds the media health monitor (`rtl/health`), the
 tracker's erase queue and walk, the health registers, the taps in recovery
-and post-decode, and the refresh port of the top. A figure taken on an
-earlier commit names that commit. The wrapper
+and post-decode, and the refresh port of the top. Version 1.3 adds the LLR
+adaptation unit (`rtl/adapt`), the profile unit's set write port, the soft
+decoder's payload credit, the adaptation registers and statistics, and the
+taps in the top. A figure taken on an earlier commit names that commit. The wrapper
 checks add no logic. The soft decoder, the tracker, the encoder and the
 enterprise build were synthesized again after their changes, and the
 tracker and the encoder's intake stage laid out again. Targets are the
@@ -340,6 +342,34 @@ hard decoder and staging are not laid out, for the reasons above.
 
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
+
+- The LLR adaptation unit is 54,410 cells after synthesis (`make syn-adapt`),
+  more than the 40,000 cells that a unit may have to be laid out whole, so
+  it was not laid out. Its 16 population counts of 256 bits hold most of
+  its cells, and no reduced size was laid out either.
+- The whole builds were synthesized with the monitor (version 1.2) but not
+  with the LLR adaptation unit, which is synthesized alone, and neither
+  `make gate` nor `make accuracy` was run on the RTL of version 1.3.
+- The adaptation unit's proof (`adapt_queue_bmc`) is bounded at 12 cycles
+  from reset on the verdict queue with four contexts. That depth fills the
+  queue, matches a verdict and frees an entry. The unbounded runs (abc pdr)
+  did not finish in 900 s, and deeper bounded runs did not finish either.
+  The credit itself is checked in simulation only: the proof shows that the
+  queue's room follows the entries held, from which the frame tracker
+  registers the credit.
+- A frame's counts are complete four cycles after its last payload beat,
+  and the unit asserts that its verdict never comes sooner. The post-decode
+  check sends a verdict only after the last write response of the payload,
+  which is always later in the tests, but no proof covers it.
+- The frame tag of the adaptation unit is the context alone, without the
+  read sequence number, because the post-decode verdict carries only the
+  context and no context has two soft frames between dispatch and verdict.
+  The unit asserts that no two queue entries hold the same context.
+- The hard-decode `throughput` tests and the soft decoder `speed` test run
+  with the adaptation unit disabled, as it is after reset. The soft decoder
+  unit testbench drives the payload credit at random, and the top-level
+  adaptation tests run soft traffic with the unit enabled, but no
+  throughput figure was taken with it enabled.
 
 - A stripe member's decode event is not seen at the ports, so the top-level
   model takes it from the wires between recovery and the monitor
