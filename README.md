@@ -215,7 +215,8 @@ targets.
 
 The `make test` tests behind the rows taken on earlier commits pass in the
 `make test` of this release's clean-clone CI run, each against its own limit,
-except `recovery_bound_2` and `recovery_bound_3` (see known issues). The
+except `recovery_bound_2` and `recovery_bound_3`, and `recovery_bound` on
+the client build (see known issues). The
 figures in those rows were taken on the commits named.
 
 The accuracy figures were taken with `SOFT_CTRL` at N = 11, its reset value,
@@ -475,9 +476,15 @@ found by a probe or a review, with its reason.
   and three-beat planes at 0.543 and 0.537, and three-strobe reads of
   one-beat planes at 0.562, on 21ea833 (`make test`, staging `bank_rate`,
   which fails below 0.5, the rate that one wait per beat allows).
-- The top-level `recovery_bound` test passes on both builds on seed 141, but
-  its outcome depends on timing, through the order in which the held jobs of
-  one tracker key finish and look up the tracker. A held job's history read
+- The top-level `recovery_bound` test passes on the enterprise build on seed
+  141 and fails on the client build, where it is listed in
+  `dv/top/known_failing.txt`. There job 0x0007 ends UNCORRECTABLE after 10
+  reads, its soft decode stopping at 20 iterations, and the reference model
+  predicts the same completion. It passed on both builds on the commit
+  before the LLR adaptation was merged (23cb7d7), with the unit disabled as
+  it is in the test, and the change of timing that the merge brings was not
+  found. The test's outcome depends on timing, through the order in which
+  the held jobs of one tracker key finish and look up the tracker. A held job's history read
   takes the offsets of the seed job or of a held job that has already
   finished, and the specification leaves that order to timing. With other
   timing draws (`+timing_salt=7919`) job 0x0005 reads at 0x02 instead of 0x04
