@@ -1928,6 +1928,14 @@ check of the set write port (no write where the reference model expects one),
 so the kill does not rest on the design's assertions alone. Each
 row's test is the one that the draw picked, ``adapt:random``.
 
+The adaptation integration moved the lines of seven older rows, so m01, m24
+and m28 were re-pointed to the register file and m02, m16, m18 and m26 to the
+profile with ``python3 dv/mutants/draw.py --repoint --write``. The top-level
+build of the mutant run also gained the adaptation model and agent of the
+top-level testbench. Run again with ``MUTANT_CORES=2 dv/mutants/run.sh
+build/mutants m01 m02 m24 m28``, m01, m02 and m28 were killed and m24
+survived, as before.
+
 A full ``MUTANT_CORES=1 make mutants`` on the health integration (this branch
 merged with the top-level integration and its tests, the table re-pointed to
 the moved register and post-decode lines) killed 37 of the 39 rows and
