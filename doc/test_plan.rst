@@ -1935,8 +1935,9 @@ build of the mutant run also gained the adaptation model and agent of the
 top-level testbench. Run again with ``MUTANT_CORES=2 dv/mutants/run.sh
 build/mutants m01 m02 m24 m28``, m01, m02 and m28 were killed and m24
 survived, as before. ``MUTANT_CORES=2 dv/mutants/run.sh build/mutants_top m16
-m18 m26`` killed m18 and m26 on the top-level register checks, with 421 s for
-the unmutated top build and tests. The soft decoder rows m31 and m34, whose
+m18 m26`` killed all three in 860 s, of which 421 s were the unmutated top
+build and tests. m18 and m26 fail the top-level register checks and m16 a
+read that the reference model does not expect. The soft decoder rows m31 and m34, whose
 testbench gained the payload credit, were killed again with
 ``MUTANT_CORES=1 dv/mutants/run.sh build/mutants m31 m34``. A full ``make
 mutants`` on this RTL was not run.
