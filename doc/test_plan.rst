@@ -295,6 +295,8 @@ unless noted.
      - Reads of one block of a clean die with the monitor enabled and a read-disturb threshold of 8, checked at the ports alone so that the test also runs on the gate netlist. Seven reads queued together must make seven senses and no request. Single reads then follow until the senses reach 8, and exactly one request must arrive after the sense that reached the threshold, with the block's die and block, page type 1, READ_DISTURB, a count equal to the block's senses and a score of 0. Four more reads must raise no other request, and ``STAT_REFRESH_RD`` and ``STAT_REFRESH_RET`` must read 1 and 0
    * - ``throughput_health``
      - Enterprise build only: ``throughput`` with the monitor enabled from the end of its sweep, a read-disturb threshold of 4 and a retention threshold of 40, and the refresh port held low until the rate has been measured. It must reach 9 GB/s, and every request raised must then arrive once or be counted lost. It runs on seed 132, and as ``throughput_health_2`` to ``throughput_health_5`` on seeds 131, 232, 332 and 432 (`Read rate by seed`_)
+   * - ``throughput_adapt``
+     - Enterprise build only: ``throughput`` on seed 133 with the LLR adaptation unit enabled for all 16 profiles from the end of its sweep, at ``ADAPT_WINDOW`` 22 so that no update changes a set during the run. It must reach 9 GB/s like ``throughput``, make no update, and end with the adaptation statistics and status equal to the model's
    * - ``adapt_basic``
      - Seven-strobe frames of one key (profile 1, page type 1, bucket 0) run one at a time, with ``ADAPT_WINDOW`` 12, ``ADAPT_MIN`` 32 and ``ADAPT_GAIN`` 0x2A, until two updates. Every one of the 2,048 bins, the adapted set and the sets of the three-strobe key, of page type 0 and of profile 0 (outside the mask) are read back and must equal the model, the adapted set must differ from the loaded one, and ``ADAPT_STATUS.LAST_KEY`` and the three adaptation counters must match
    * - ``adapt_converge``

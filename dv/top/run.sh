@@ -114,7 +114,8 @@ case $build in
       "throughput_4 331 throughput" "throughput_5 431 throughput"
       "throughput_health 132" "throughput_health_2 131 throughput_health"
       "throughput_health_3 232 throughput_health" "throughput_health_4 332 throughput_health"
-      "throughput_health_5 432 throughput_health" "soft_rate 149" "program_throughput 186")
+      "throughput_health_5 432 throughput_health" "throughput_adapt 133" "soft_rate 149"
+      "program_throughput 186")
     ;;
   cli)
     define="+define+KS_CLIENT"
@@ -263,7 +264,8 @@ export build_dir root timing_check
 
 # Start the longest tests first, so that the run does not end on one of them
 longest=(adapt_converge throughput throughput_2 throughput_3 throughput_4 throughput_5 throughput_health
-  throughput_health_2 throughput_health_3 throughput_health_4 throughput_health_5 cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
+  throughput_health_2 throughput_health_3 throughput_health_4 throughput_health_5 throughput_adapt
+  cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
   release_race stripe_one erased_run soft_interleave correctable)
 ordered=()
 for name in "${longest[@]}"; do

@@ -681,4 +681,21 @@ class adapt_tests extends rec_tests;
     finish_adapt("adapt_race");
   endtask
 
+  // Hard-decode rate with the unit counting every profile's soft frames, at
+  // the largest window so that no update changes a set during the run
+  static task test_throughput_adapt();
+    fork
+      begin
+        wait (!rst_n);
+        wait (rst_n);
+        wait_adapt_sweep("throughput_adapt");
+        configure_adapt(16'hFFFF, 22, 256, 8'h20);
+        note("throughput_adapt: adaptation enabled for every profile");
+      end
+    join_none
+    test_throughput();
+    require(u_adapt.updates_stat() == 0, "no update at the largest window");
+    finish_adapt("throughput_adapt");
+  endtask
+
 endclass

@@ -1152,6 +1152,7 @@ module tb_top;
   `KS_RUN_TEST(adapt_tests, adapt_mask)
   `KS_RUN_TEST(adapt_tests, adapt_race)
   `KS_RUN_TEST(adapt_tests, adapt_reset)
+  `KS_RUN_TEST(adapt_tests, throughput_adapt)
 
   `KS_RUN_TEST(adapt_flow_tests, adapt_converge)
   `KS_RUN_TEST(adapt_flow_tests, adapt_stripe)
