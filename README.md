@@ -235,6 +235,7 @@ parasitics:
 |---|---|---|---|---|---|
 | Hard decoder, with the early end of two-word cycles | 329,486 | 52 | +1,149.2 ps | `make syn-hard-dec` | fbc3cfe |
 | Soft decoder | 316,249 | 215 | +816.2 ps | `make syn-ent` (its `soft_dec` row, as in `make syn-soft-dec`) | e0413a1 |
+| Soft decoder, with the payload credit | 317,110 | 215 | +733.0 ps | `make syn-soft-dec` | 628e1cd |
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
@@ -242,6 +243,8 @@ parasitics:
 | Media health monitor (`ks_health`, 1,024 sets), on the shared banked line memory | 29,145 | 32 | +1,193.8 ps | `make syn-health` | 23ada26 |
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
+| Profile, with the adaptation unit's set write port | 19,437 | 27 | +629.2 ps | `make syn-profile` | 628e1cd |
+| LLR adaptation unit (`ks_adapt`) | 54,647 | 9 | +768.0 ps | `make syn-adapt` | ba622ff |
 | Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the health registers | 34,430 | 0 | +933.5 ps | `make syn-regs` | 0edb200 |
@@ -344,7 +347,7 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The LLR adaptation unit is 54,410 cells after synthesis (`make syn-adapt`),
+- The LLR adaptation unit is 54,647 cells after synthesis (`make syn-adapt`),
   more than the 40,000 cells that a unit may have to be laid out whole, so
   it was not laid out. Its 16 population counts of 256 bits hold most of
   its cells, and no reduced size was laid out either.

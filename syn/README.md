@@ -116,7 +116,7 @@ target, and `make synth` has not been run end to end.
 | `ks_enc` | `make syn-enc` | 58e5cf4 | 165,737 | 31 | +983.4 | 24,405 |
 | `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 23ada26 | 14,335 | 32 `fakeregfile_128x64` | +870.9 | 3,985 |
 | `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
-| `ks_adapt` (256 host contexts, Z up to 256) | `make syn-adapt` | c5da0fc | 54,410 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +777.7 | not recorded |
+| `ks_adapt` (256 host contexts, Z up to 256) | `make syn-adapt` | ba622ff | 54,647 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +768.0 | 7,128 |
 | `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
 | `ks_ldpc_cli` (client build whole, version 1.2 with the monitor) | `make syn-client` | afb66e0 | 853,749 | 314 | +498.2 | 143,764 |
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
@@ -170,12 +170,12 @@ had 316,249 cells, 215 macros, +816.2 ps and 55,790 endpoints. The enterprise
 top, client and linked rows predate the adaptation unit and have not been run
 on its RTL.
 
-The adaptation unit row was taken on c5da0fc. Its three `fakeram7_256x256`
+The adaptation unit row was taken on ba622ff. Its three `fakeram7_256x256`
 macros hold the index buffer and its six `fakeram7_128x64` macros the bins.
-Its ten worst paths start at the window setting (`cfg_i.window`) and run
-through the compare of the bins into the update engine. Its endpoint count
-was not recorded. With 54,410 cells the unit is over 40,000, so it is not
-laid out at full size.
+Its worst paths start at the window setting (`cfg_i.window`) and run
+through the compare of the bins into the update engine's registers
+(`u_update.pending_q`, +768.0 ps). With 54,647 cells the unit is over
+40,000, so it is not laid out at full size.
 
 The linked run holds the top with the encoder, three hard decoders, the soft
 decoder, staging and recovery, and it times every path between them. On
