@@ -352,8 +352,10 @@ found by a probe or a review, with its reason.
   it was not laid out. Its 16 population counts of 256 bits hold most of
   its cells, and no reduced size was laid out either.
 - The whole builds were synthesized with the monitor (version 1.2) but not
-  with the LLR adaptation unit, which is synthesized alone, and neither
-  `make gate` nor `make accuracy` was run on the RTL of version 1.3.
+  with the LLR adaptation unit, which is synthesized alone. The register
+  file with the adaptation registers was neither synthesized nor laid out
+  again (its rows hold version 1.2), and neither `make gate` nor
+  `make accuracy` was run on the RTL of version 1.3.
 - The adaptation unit's proof (`adapt_queue_bmc`) is bounded at 12 cycles
   from reset on the verdict queue with four contexts. That depth fills the
   queue, matches a verdict and frees an entry. The unbounded runs (abc pdr)
