@@ -208,6 +208,7 @@ targets.
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
 | Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
+| Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.83% of lines, 99.86% of branches; client 99.87%, 99.86%; 108 named cover points hit, on c0a853e | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 17 of 17 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, and the health table's cover run reached its 13 covers, on c0a853e | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 39 rows: 37 killed (four by the cycle watchdog), m24 and m38 waived, on c0a853e | `make mutants` |
@@ -371,11 +372,14 @@ found by a probe or a review, with its reason.
   read sequence number, because the post-decode verdict carries only the
   context and no context has two soft frames between dispatch and verdict.
   The unit asserts that no two queue entries hold the same context.
-- The hard-decode `throughput` tests and the soft decoder `speed` test run
-  with the adaptation unit disabled, as it is after reset. The soft decoder
-  unit testbench drives the payload credit at random, and the top-level
-  adaptation tests run soft traffic with the unit enabled, but no
-  throughput figure was taken with it enabled.
+- The top-level `throughput_adapt` test measures the read rate with the
+  adaptation unit enabled for every profile (10.009 GB/s at 3.17 iterations
+  on seed 133, `make test`), but on that seed every soft frame that the
+  unit counted failed to converge (3 dropped, none added), so no counted
+  payload waited for the credit there. The soft decoder `speed` test holds
+  the credit high, as the unit does for a frame that is not counted or
+  while a queue entry is free. The credit only holds the start of a
+  payload, so it does not change the cycles of an iteration.
 
 - A stripe member's decode event is not seen at the ports, so the top-level
   model takes it from the wires between recovery and the monitor
