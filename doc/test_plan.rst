@@ -853,10 +853,10 @@ counts as hit there.
 Coverage results
 ----------------
 
-The figures below come from the clean-clone run of ``.ci/run`` on c0a853e,
-the run whose figures the README gives. Its ``make test`` counted 11,878
-checks and passed, and its ``make coverage`` passed with all 108 cover points
-of `Cover points`_ hit.
+The figures below come from the clean-clone run of ``.ci/run`` on ba622ff,
+with the exclusion list of 5852455, which no longer excludes the LLR table's
+default arm. Its ``make test`` counted 12,690 checks and passed, and its
+``make coverage`` passed with all 125 cover points of `Cover points`_ hit.
 
 .. list-table::
    :header-rows: 1
@@ -866,15 +866,15 @@ of `Cover points`_ hit.
      - Branches
      - Cover points
    * - Enterprise
-     - 5,980 of 5,990 (99.83 %)
-     - 2,076 of 2,079 (99.86 %)
-     - 108 of 108
+     - 6,589 of 6,599 (99.85 %)
+     - 2,255 of 2,259 (99.82 %)
+     - 125 of 125
    * - Client
-     - 5,984 of 5,992 (99.87 %)
-     - 2,076 of 2,079 (99.86 %)
-     - 108 of 108
+     - 6,593 of 6,601 (99.88 %)
+     - 2,255 of 2,259 (99.82 %)
+     - 125 of 125
 
-That run excluded 74 lines and 13 branches in the enterprise build and 72
+That run excluded 75 lines and 13 branches in the enterprise build and 73
 lines and 13 branches in the client build. Each top-level test is limited to 900 s of
 CPU time, so a loaded machine does not cut a run short.
 
@@ -1448,7 +1448,7 @@ Every ``KS_COVER`` of the RTL is named in the table above, so no cover point
 is listed as a gap. A cover point listed in a table under this heading would be
 reported by ``make coverage`` without failing it.
 
-The lines and branches below stayed uncovered in the run on c0a853e named
+The lines and branches below stayed uncovered in the run on ba622ff named
 under `Coverage results`_, in both builds unless noted. Line numbers are those
 of the current files.
 The places are real behaviours without a test unless the reason says
@@ -1471,7 +1471,7 @@ with the other constant functions, so it is no longer a gap.
      - The default arm of the tracker tap's state case. Its two state bits hold exactly the four states, so no encoding reaches it
    * - ``ks_health_table.sv`` lines 73 to 75
      - The case items of the slot function. Every decode and erase runs them, and the function's first line has about 275,000 hits, so their zero count is taken to be the way Verilator counts a case inside a function. That cause has not been confirmed
-   * - ``ks_regs.sv`` line 523
+   * - ``ks_regs.sv`` line 594
      - The default arm of the local register write decode. No APB write reaches it. Read-only writes and refused values are answered before it, the profile and LLR registers go to the profile unit, and every other writable register of the map has an arm of its own. The top-level test ``write_map`` writes each of the 4,096 APB addresses in both builds, gets the specified answer at each and does not reach the arm
    * - ``ks_hard_dec_core.sv`` line 614, ``cond_then``
      - A check cycle in which the next iteration is already issued. The hard decoder test ``tiny`` was written for this arm and does not reach it in either build. Whether any sequence at the decoder's ports reaches it has not been analysed
@@ -1479,6 +1479,8 @@ with the other constant functions, so it is no longer a gap.
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
    * - ``ks_enc_solve.sv`` line 111
      - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
+   * - ``ks_adapt_bins.sv`` lines 276 and 277, and the ``if`` branch of line 276
+     - A write to ``ADAPT_BIN_DATA`` that reaches the adaptation unit. The register file refuses a write to this read-only register itself (``ErrApbReadOnly``), so it never forwards one, and the unit testbench drives no such write
 
 Formal proofs
 -------------
