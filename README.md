@@ -608,9 +608,17 @@ found by a probe or a review, with its reason.
   by a model that reports a wrong CRC outcome.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
-- A clean-clone run of `.ci/run` with an empty HOME passed every target on
-  c0a853e (`make lint`, `make elab`, `make test` with 11,878 checks and three
-  tests known failing, `make coverage`, `make formal` with 17 of 17 and
-  `make mutants` with 37 rows killed and m24 and m38 waived) in 1,527 s on 8
-  cores, beside the health monitor's layout as it finished. Later commits
-  change only documents.
+- A clean-clone run of `.ci/run` with an empty HOME on ba622ff, on 8 cores
+  beside synthesis runs, passed `make lint`, `make elab` and `make test`
+  (12,690 checks, with `recovery_bound_2` and `recovery_bound_3` on both
+  builds and `recovery_bound` on the client build known failing), and its
+  `make coverage` failed on one exclusion: the LLR table's default arm,
+  which random initial state now reaches. 5852455 drops that exclusion, and
+  the coverage check run again on the same data passed. `make formal` then
+  passed 18 of 18 in the same clone. `make mutants` was started there too;
+  the rows of the adaptation unit (m44 to m46) and the re-pointed register,
+  profile and soft decoder rows had each been run and killed, or m24
+  survived as waived, in separate runs on the adaptation RTL, but the full
+  table had not finished when this was written. `throughput_adapt` was
+  added after ba622ff and run alone (pass), and the other later commits
+  change only documents and the coverage exclusion list.
