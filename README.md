@@ -211,7 +211,7 @@ targets.
 | Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.85% of lines, 99.82% of branches; client 99.88%, 99.82%; 125 named cover points hit, on ba622ff with the exclusion list of 5852455 | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 18 of 18 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, `adapt_queue_bmc` bounded at 12 cycles, and the health table's cover run reached its 13 covers, on ba622ff | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows. On c0a853e the 39 rows of version 1.2: 37 killed (four by the cycle watchdog), m24 and m38 waived. The adaptation unit's rows m44 to m46 killed by its unit testbench, and the re-pointed register, profile and soft decoder rows killed again (m24 survives as waived), in separate runs on the adaptation RTL (628e1cd) | `make mutants` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on ba622ff | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -615,10 +615,8 @@ found by a probe or a review, with its reason.
   `make coverage` failed on one exclusion: the LLR table's default arm,
   which random initial state now reaches. 5852455 drops that exclusion, and
   the coverage check run again on the same data passed. `make formal` then
-  passed 18 of 18 in the same clone. `make mutants` was started there too;
-  the rows of the adaptation unit (m44 to m46) and the re-pointed register,
-  profile and soft decoder rows had each been run and killed, or m24
-  survived as waived, in separate runs on the adaptation RTL, but the full
-  table had not finished when this was written. `throughput_adapt` was
+  passed 18 of 18 in the same clone. `make mutants` then killed 40 of
+  its 42 rows, with m24 and m38 waived, in the same clone (773 s for the
+  two targets). `throughput_adapt` was
   added after ba622ff and run alone (pass), and the other later commits
   change only documents and the coverage exclusion list.
