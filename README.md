@@ -249,6 +249,7 @@ parasitics:
 | Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the health registers | 34,430 | 0 | +933.5 ps | `make syn-regs` | 0edb200 |
+| Registers, with the adaptation registers | 34,328 | 0 | +933.5 ps | `make syn-regs` | 12d6784 |
 | Encoder | 165,737 | 31 | +983.4 ps | `make syn-enc` | 58e5cf4 |
 | Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,611 | 136 | +536.7 ps | `make syn-ent` (its `enterprise_bb` row) | afb66e0 |
 | Enterprise build whole, version 1.2 with the monitor, unit netlists linked into the top | 1,980,843 | 731 | +536.7 ps | `make syn-ent` (units and link in one run) | afb66e0 |

@@ -109,6 +109,7 @@ target, and `make synth` has not been run end to end.
 | `ks_staging` (272 slots, with `ks_softbit`) | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 | 251,422 | 168 `fakeram7_256x256`, 15 `fakeregfile_128x64` | +932.5 | 69,442 |
 | `ks_recovery` | `make syn-recovery` | e057b83 | 106,777 | 65 `fakeregfile_128x64` | +327.8 | 22,820 |
 | `ks_regs` | `make syn-regs` | 0edb200 | 34,430 | 0 | +933.5 | 5,261 |
+| `ks_regs`, with the adaptation registers | `make syn-regs` | 12d6784 | 34,328 | 0 | +933.5 | 5,577 |
 | `ks_intake` | `make syn-intake` | e79d039 | 23,665 | 6 | +1,113.3 | 4,986 |
 | `ks_postdec` | `make syn-postdec` | e057b83 | 24,438 | 0 | +699.1 | 4,311 |
 | `ks_stripe` | `make syn-stripe` | e79d039 | 19,662 | 8 | +1,090.5 | 3,825 |
