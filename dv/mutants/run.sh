@@ -125,7 +125,7 @@ build_model() {
     top)
       verilator "${vflags[@]}" --timescale 1ps/1ps -Irtl/lib -Idv/top -f rtl/ks_ldpc_ent.f \
         dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv \
-        dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
+        dv/tb/ks_tb_pkg.sv dv/tb/ks_tb_spec_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv \
         dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
         dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv \
         dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv \
@@ -214,6 +214,7 @@ build_model() {
         rtl/profile/ks_profile.sv rtl/profile/ks_profile_fetch.sv \
         rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv \
         rtl/profile/ks_profile_parity.sv rtl/profile/ks_profile_use.sv dv/lib/ks_unit_tb_pkg.sv \
+        dv/tb/ks_tb_spec_pkg.sv \
         dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv --top-module tb_regs_header
       ;;
     enc)

@@ -78,7 +78,8 @@ for build in ent cli; do
       --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
       -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
       -Wno-fatal -Irtl/lib -I"$dir" -Mdir "$dir/obj" -o sim "${params[@]}" \
-      "${rtl[@]}" dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/regs/tb_regs_header.sv \
+      "${rtl[@]}" dv/lib/ks_unit_tb_pkg.sv dv/tb/ks_tb_spec_pkg.sv dv/lib/ks_tb_reset.sv \
+      dv/regs/tb_regs_header.sv \
       --top-module tb_regs_header \
       > "$dir/build.log" 2>&1; then
     tail -n 20 "$dir/build.log"

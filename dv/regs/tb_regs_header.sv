@@ -6,6 +6,7 @@
 module tb_regs_header;
   import ks_pkg::*;
   import ks_unit_tb_pkg::*;
+  import ks_tb_spec_pkg::SpecVersion;
 
   parameter int unsigned MAX_Z = 256;
   parameter int unsigned NUM_HARD_DEC = 3;
@@ -23,7 +24,6 @@ module tb_regs_header;
   localparam int unsigned LogDepth = 32;
 
   // Figures of the register map in the specification
-  localparam logic [31:0] SpecVersion = 32'h0001_0003;
   localparam logic [31:0] SpecCap2 = 32'h0700_0000 | (32'd16 << 16) | 32'(NUM_DIES);
   localparam logic [11:0] SpecProfEncodable = 12'h054;
   localparam logic [31:0] SpecEncodableMask = 32'h0000_FFFF;

@@ -170,7 +170,7 @@ else
         -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
         --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
         -f "$filelist" \
-        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
+        dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv dv/tb/ks_nand_vt_pkg.sv dv/tb/ks_tb_pkg.sv dv/tb/ks_tb_spec_pkg.sv dv/tb/ks_nand_pkg.sv dv/ref/ks_ref_pkg.sv dv/ref/ks_ref_stripe_pkg.sv dv/ref/ks_ref_prog_pkg.sv dv/ref/ks_ref_adapt_pkg.sv \
         dv/tb/ks_tb_apb.sv dv/tb/ks_tb_desc.sv dv/tb/ks_tb_cpl.sv dv/tb/ks_tb_pdesc.sv dv/tb/ks_tb_pcpl.sv dv/tb/ks_tb_axi_mem.sv \
         dv/tb/ks_tb_chan.sv dv/tb/ks_tb_health.sv dv/tb/ks_tb_adapt.sv dv/top/tb_top.sv \
         --top-module tb_top -Mdir "$build_dir/obj" -o tb_top

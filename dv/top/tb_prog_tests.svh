@@ -555,7 +555,7 @@ class prog_tests extends rec_tests;
         @(negedge clk);
         rst_n = 1;
         wait (apb_done > id);
-        if (apb_slverr || apb_rdata !== VersionValue) begin
+        if (apb_slverr || apb_rdata !== SpecVersion) begin
           fail($sformatf(
                "reset: first access read VERSION 0x%08x (slverr %0d)", apb_rdata, apb_slverr));
         end

@@ -79,7 +79,7 @@ class top_tests extends top_env;
 
     // Identification and capabilities
     reg_expect(RegId, 32'h4B53_4C44, '1, "ID");
-    reg_expect(RegVersion, VersionValue, '1, "VERSION");
+    reg_expect(RegVersion, SpecVersion, '1, "VERSION");
     reg_expect(RegCap0, {16'(SoftLanes), 4'(NumHardDec), 3'b0, 9'(BuildMaxZ)}, '1, "CAP0");
     reg_expect(RegCap1, {6'b0, 10'(NumSlots), 4'(MemberCtx / 4), 2'b0, 10'(HostCtx)}, '1, "CAP1");
     reg_expect(RegCap2, {5'b0, 3'b111, 3'b0, 5'd16, 7'b0, 9'(NumDies)}, '1, "CAP2");

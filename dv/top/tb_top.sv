@@ -14,6 +14,7 @@ module tb_top;
   import ks_ref_code_pkg::*;
   import ks_ref_pkg::*;
   import ks_ref_prog_pkg::*;
+  import ks_tb_spec_pkg::SpecVersion;
 
 `ifdef KS_GATE
   localparam string BuildName = "gate";
@@ -46,9 +47,6 @@ module tb_top;
 
   localparam int unsigned HalfPeriodPs = 1176;
   localparam real ClockHz = 425.0e6;
-
-  // Release read from VERSION
-  localparam logic [31:0] VersionValue = 32'h0001_0003;
 
   // Register map
   localparam logic [ApbAddrW-1:0] RegId = 12'h000;
