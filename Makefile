@@ -2,6 +2,8 @@
 
 BUILD_DIR ?= build
 BUILDS    := ent cli
+# Units that are also built and synthesized alone from their own file lists
+LINT_UNITS := health adapt soft_dec
 JOBS      ?= 4
 FORMAL_JOBS ?= 4
 # Lay out the rows of syn/pnr/units.txt marked for layout, and count every row
@@ -17,12 +19,12 @@ FORMAT_FLAGS   := --flagfile=.verible-format
 export TMPDIR ?= /tmp
 export FLOW_HOME ?= /opt/orfs/flow
 
-.PHONY: all lint lint-format format elab test coverage formal mutants soft-speed accuracy synth \
+.PHONY: all lint lint-format lint-units format elab test coverage formal mutants soft-speed accuracy synth \
 	syn-soft-dec syn-hard-dec syn-hard-dec-blocks syn-ent syn-ent-link gate pnr pnr-report pnr-count clean
 
 all: lint elab test
 
-lint: lint-format $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS)) lint-units
 
 # Fail on any RTL file that Verible would change
 lint-format:
@@ -46,6 +48,16 @@ lint-%:
 	$(VERILATOR) --lint-only -Wall -Irtl/lib -f rtl/ks_ldpc_$*.f --top-module ks_ldpc_$*
 	@echo "== lint ks_ldpc_$* (slang)"
 	$(SLANG) -q -Irtl/lib -f rtl/ks_ldpc_$*.f --top ks_ldpc_$*
+
+# Lint each unit alone with its own file list, which also holds its waivers
+lint-units:
+	@bad=0; \
+	for unit in $(LINT_UNITS); do \
+	  echo "== lint ks_$$unit alone (verilator -Wall)"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/lib -f rtl/$$unit/ks_$$unit.f --top-module ks_$$unit \
+	    || { echo "lint of ks_$$unit failed"; bad=$$((bad + 1)); }; \
+	done; \
+	[ $$bad -eq 0 ]
 
 elab: $(addprefix elab-,$(BUILDS))
 

@@ -1,4 +1,5 @@
 +incdir+rtl/lib
+rtl/adapt/ks_adapt.vlt
 rtl/ks_pkg.sv
 rtl/lib/ks_ram_sp.sv
 rtl/lib/ks_ram_1r1w.sv

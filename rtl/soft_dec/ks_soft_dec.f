@@ -1,4 +1,5 @@
 +incdir+rtl/lib
+rtl/soft_dec/ks_soft_dec.vlt
 rtl/ks_pkg.sv
 rtl/lib/ks_ram_sp.sv
 rtl/lib/ks_ram_1r1w.sv

@@ -158,7 +158,7 @@ make lint elab test coverage formal mutants
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds |
+| `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds, and Verilator `-Wall` of the health monitor, the LLR adaptation unit and the soft decoder alone |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, LLR adaptation, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
@@ -405,9 +405,11 @@ found by a probe or a review, with its reason.
   request is pending. The health unit testbench covers the last four.
 - A refresh request kept pending and sent later by the walk carries a score
   of 0, because the table keeps no scores.
-- The monitor alone does not pass Verilator `-Wall` lint, because the package
-  parameters that it does not use warn (`UNUSEDPARAM`). `make lint` checks
-  both builds, where every parameter is used.
+- The health monitor, the LLR adaptation unit and the soft decoder are
+  linted alone with `UNUSEDPARAM` waived for `rtl/ks_pkg.sv`, because they
+  use only some of its parameters. The waiver is placed in a `.vlt` file in
+  each unit's file list. The lint of both builds does not read it, so an
+  unused package parameter still warns there.
 - The soft decoder's idle-zero assertions (`load_idle_zero_a`,
   `write_idle_zero_a`) need at least two clock edges while reset is asserted,
   because the zeroed data flops have no reset. Nothing is written before a
