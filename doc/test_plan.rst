@@ -1454,7 +1454,11 @@ of the current files.
 The places are real behaviours without a test unless the reason says
 otherwise. That run also left the health counter address function of
 ``ks_regs_stat.sv`` uncovered. It runs only at elaboration and is now excluded
-with the other constant functions, so it is no longer a gap.
+with the other constant functions, so it is no longer a gap. It also left the
+arm of ``ks_adapt_bins.sv`` that answered a write of ``ADAPT_BIN_DATA``
+uncovered. The register file refuses that write itself with PSLVERR and
+``ErrApbReadOnly`` and never forwards it, so the arm was removed, and the
+assertion ``bin_data_read_only_a`` fails if such a write reaches the unit.
 
 .. list-table::
    :header-rows: 1
@@ -1479,8 +1483,6 @@ with the other constant functions, so it is no longer a gap.
      - A program descriptor whose die is at or above ``NUM_DIES``. The die field is 7 bits wide and the enterprise build has 128 dies, so no descriptor reaches this arm there. The client build reaches it (``desc_error``)
    * - ``ks_enc_solve.sv`` line 111
      - The default arm of the solver's state case. The case names all four states of its 2-bit enum, so no encoding reaches it
-   * - ``ks_adapt_bins.sv`` lines 276 and 277, and the ``if`` branch of line 276
-     - A write to ``ADAPT_BIN_DATA`` that reaches the adaptation unit. The register file refuses a write to this read-only register itself (``ErrApbReadOnly``), so it never forwards one, and the unit testbench drives no such write
 
 Formal proofs
 -------------

@@ -272,13 +272,7 @@ module ks_adapt_bins
             stage_kind_d = RspAddr;
           end
         end
-        AddrAdaptBinData: begin
-          if (reg_req_i.write) begin
-            stage_valid_d = 1'b1;
-          end else begin
-            read_wait_d = 1'b1;
-          end
-        end
+        AddrAdaptBinData: read_wait_d = 1'b1;
         default: stage_valid_d = 1'b1;
       endcase
     end
@@ -291,6 +285,10 @@ module ks_adapt_bins
       bin_addr_d = bin_addr_q + 1'b1;
     end
   end
+
+  // The register file refuses a write of ADAPT_BIN_DATA itself, so none reaches the window
+  `KS_ASSERT(bin_data_read_only_a,
+             reg_req_valid_i && reg_req_i.addr == AddrAdaptBinData |-> !reg_req_i.write)
 
   // Select the count of the read
   always_comb begin

@@ -545,10 +545,8 @@ found by a probe or a review, with its reason.
   `make coverage`. Recovery's `both_finish_c` and the member-finish hold arm
   of `ks_recovery_out` are reached only by the finish queue testbench,
   because no top-level test hits the cover point's one-cycle window and the
-  stripe unit is always ready in the block. Ten uncovered places are
-  listed as gaps in the test plan. One is new with the adaptation unit: a
-  write to `ADAPT_BIN_DATA` reaching the unit, which the register file
-  refuses before it. One is new with the monitor: three case
+  stripe unit is always ready in the block. Nine uncovered places are
+  listed as gaps in the test plan. One is new with the monitor: three case
   items of the health table's slot function that every decode runs but
   Verilator counts as never hit. The health counter address function of the
   statistics runs only at elaboration and is excluded with the other
