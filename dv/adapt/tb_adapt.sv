@@ -858,6 +858,28 @@ module tb_adapt #(
     return value;
   endfunction
 
+  // Write a grouped configuration with the given window
+  task automatic set_groups(int unsigned per_group, int unsigned window);
+    adapt_cfg_t value = group_cfg(per_group);
+    value.window = WindowW'(window);
+    set_cfg(value);
+  endtask
+
+  // Send frames, wait for them to finish and read back every used key
+  task automatic send_and_read(int unsigned count);
+    send(count);
+    drain();
+    read_used_keys();
+  endtask
+
+  // Offer every frame, row and beat without a gap and decode at once
+  function automatic void no_gaps();
+    frame_gap = 0;
+    row_gap = 0;
+    beat_gap = 0;
+    decode_max = 0;
+  endfunction
+
   function automatic void finish_test();
     tb_check(dut_added == model.frames_added, $sformatf(
              "frames added %0d, model %0d", dut_added, model.frames_added));
@@ -932,9 +954,7 @@ module tb_adapt #(
 
   // Verdicts held and given in any order, with the queue full
   task automatic test_verdict_order();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(13);
-    set_cfg(value);
+    set_groups(4, 13);
     k_max = 4096;
     verdict_min = 100;
     verdict_max = 2000;
@@ -948,50 +968,31 @@ module tb_adapt #(
   endtask
 
   task automatic test_unmatched();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(4, 12);
     unmatched_pct = 60;
     host_pct = 70;
     k_max = 4096;
     verdict_min = 200;
     verdict_max = 1000;
-    send(80);
-    drain();
-    read_used_keys();
+    send_and_read(80);
     tb_check(model.unmatched > 20, "unmatched: verdicts without an entry were ignored");
   endtask
 
-  task automatic test_failed();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
-    pass_pct = 50;
+  // Frames dropped by a failed verdict, or at a result that did not converge
+  task automatic test_dropped(bit at_result);
+    set_groups(4, 12);
+    if (at_result) converge_pct = 50;
+    else pass_pct = 50;
     k_max = 8192;
-    send(60);
-    drain();
-    read_used_keys();
-    tb_check(model.frames_dropped > 10, "failed: failed verdicts dropped frames");
-  endtask
-
-  task automatic test_not_converged();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
-    converge_pct = 50;
-    k_max = 8192;
-    send(60);
-    drain();
-    read_used_keys();
-    tb_check(model.frames_dropped > 10, "not_converged: frames dropped at their result");
+    send_and_read(60);
+    tb_check(model.frames_dropped > 10, at_result ? "not_converged: frames dropped at their result" :
+             "failed: failed verdicts dropped frames");
   endtask
 
   // Clears and disables with frames waiting for verdicts, for the credit, in
   // mid-payload and during updates
   task automatic test_flush(bit use_clear);
-    adapt_cfg_t value = group_cfg(2);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(2, 12);
     k_max = 6000;
     verdict_min = 50;
     verdict_max = 1500;
@@ -1045,11 +1046,8 @@ module tb_adapt #(
     verdict_min = 8;
     verdict_max = 8;
     verdict_gap = 0;
-    frame_gap = 0;
-    row_gap = 0;
-    beat_gap = 0;
     first_gap = 0;
-    decode_max = 0;
+    no_gaps();
     while (model.key_lines[0].bits[0] < BinTop && cycle < cycle_limit - 100000) begin
       frame_q.push_back(make_frame(k, 1'b0, profile_t'(0), 0, 0, 1'b1));
       while (!(traffic_done() && model.idle())) begin
@@ -1084,10 +1082,7 @@ module tb_adapt #(
     drain();
     value.window = WindowW'(22);
     set_cfg(value);
-    decode_max = 0;
-    frame_gap = 0;
-    row_gap = 0;
-    beat_gap = 0;
+    no_gaps();
     updates_before = model.updates;
     while (model.updates < updates_before + 2 && cycle < cycle_limit / 2) begin
       send(20);
@@ -1108,9 +1103,7 @@ module tb_adapt #(
     for (int round = 0; round < 8; round++) begin
       value.decay_clear = round % 2;
       set_cfg(value);
-      send(6);
-      drain();
-      read_used_keys();
+      send_and_read(6);
     end
   endtask
 
@@ -1211,25 +1204,19 @@ module tb_adapt #(
     end
     value.window = WindowW'(12);
     set_cfg(value);
-    send(10);
-    drain();
-    read_used_keys();
+    send_and_read(10);
     reg_access(1'b0, BinAddrReg, '0, value_read);
   endtask
 
   // Stripe members' frames are never counted
   task automatic test_member();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(4, 12);
     host_pct = 0;
     send(20);
     drain();
     tb_check(model.frames_added == 0 && dut_added == 0, "member: no member frame counted");
     host_pct = 50;
-    send(30);
-    drain();
-    read_used_keys();
+    send_and_read(30);
   endtask
 
   // Check the model's arithmetic against the examples of the specification
@@ -1243,9 +1230,7 @@ module tb_adapt #(
 
   // Bin reads waiting behind adds, updates and sweeps
   task automatic test_reg_wait();
-    adapt_cfg_t value = group_cfg(8);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(8, 12);
     k_max = 4096;
     verdict_min = 8;
     verdict_max = 40;
@@ -1275,9 +1260,7 @@ module tb_adapt #(
 
   // The allow bit is read at each set write: clear one while an update writes
   task automatic test_mask_live();
-    adapt_cfg_t value = group_cfg(16);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(16, 12);
     wr_stall = 80;
     profile_pool = 16'h0001;
     for (int round = 0; round < 6; round++) begin
@@ -1296,9 +1279,7 @@ module tb_adapt #(
   // Adds, drops and updates of every kind, with the statistics checked in the
   // cycle that the specification gives
   task automatic test_stat_timing();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    set_groups(4, 12);
     k_min = 2048;
     k_max = 6000;
     converge_pct = 80;
@@ -1316,9 +1297,8 @@ module tb_adapt #(
   // Groups rewritten between the dispatch and the update, so some updates
   // find no profile in their key's group
   task automatic test_groups();
-    adapt_cfg_t value = group_cfg(4);
-    value.window = WindowW'(12);
-    set_cfg(value);
+    adapt_cfg_t value;
+    set_groups(4, 12);
     k_min = 4096;
     k_max = 6000;
     verdict_min = 200;
@@ -1337,9 +1317,7 @@ module tb_adapt #(
         end
       join
       drain();
-      value = group_cfg(4);
-      value.window = WindowW'(12);
-      set_cfg(value);
+      set_groups(4, 12);
     end
     read_used_keys();
   endtask
@@ -1430,8 +1408,8 @@ module tb_adapt #(
       "random": test_random();
       "verdict_order": test_verdict_order();
       "unmatched": test_unmatched();
-      "failed": test_failed();
-      "not_converged": test_not_converged();
+      "failed": test_dropped(1'b0);
+      "not_converged": test_dropped(1'b1);
       "clear": test_flush(1'b1);
       "disable": test_flush(1'b0);
       "clip": test_clip();
