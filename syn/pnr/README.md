@@ -300,6 +300,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `recovery_core_16` | 63e2a54 | 18,785 | 10 | 3,343.3 | 8,642.5 | 20,664 of 20,664 | 0 | +17.9 / 0.0 | +61.9 / 0.0 | +610.8 / 0.0 | +2.3 / 0.0 | pass |
 | `postdec` | 1e5e292 | 24,692 | 0 | 3,428.4 | 7,888.6 | 26,123 of 26,123 | 0 | +460.1 / 0.0 | +68.0 / 0.0 | +1,092.0 / 0.0 | +30.7 / 0.0 | pass |
+| `postdec`, with the health taps | 12d6784 | 26,016 | 0 | 3,641.3 | 8,363.3 | 27,467 of 27,467 | 0 | +389.1 / 0.0 | +60.2 / 0.0 | +1,060.3 / 0.0 | +26.7 / 0.0 | pass |
 | `stripe` | 10b536e | 20,698 | 8 | 10,220.4 | 26,447.9 | 21,724 of 21,724 | 0 | +578.3 / 0.0 | +81.4 / 0.0 | +1,197.3 / 0.0 | +14.1 / 0.0 | pass |
 | `tracker`, first attempt | 63e2a54 | 15,975 | 32 | 10,452.2 | 34,252.8 | 17,922 of 17,922 | 0 | -40.1 / -273.4 | +92.7 / 0.0 | +816.3 / 0.0 | +5.2 / 0.0 | fail |
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
@@ -325,6 +326,10 @@ the CRC's beat term register, and its worst hold path lies between two
 completion flags. It took 103 minutes, 28 of them before detailed routing, and its
 router peaked at 8.2 GB after four iterations of detailed routing (5,939,
 764, 488 and 10 violations, then none).
+The run with the health taps (12d6784) has the same worst setup path, from
+`pay_i` into `u_write.u_crc.beat_term_q`, and its worst hold path at BC runs
+from `info_for_cpl_q` to `rsp_for_cpl_q`. It took 39 minutes on 4 cores, and
+its router peaked at about 8.6 GB.
 
 The health monitor's first attempt (d378a2a, its macros 4 um apart) left
 10,974 violations after the first pass of detailed routing, and the kernel
