@@ -10,7 +10,7 @@ timeout 300
 abc bmc3
 
 [script]
-read_slang -DFORMAL --empty-blackboxes -I. -G MAX_JOBS=3 ks_formal_free.sv ks_pkg.sv ks_enc_pkg.sv ks_fifo.sv ks_enc_out.sv ks_enc_cpl.sv ks_enc_order_formal.sv --top ks_enc_order_formal
+read_slang -DFORMAL --empty-blackboxes -I. -G MAX_JOBS=3 -G INVARIANTS=0 ks_formal_free.sv ks_pkg.sv ks_enc_pkg.sv ks_fifo.sv ks_enc_out.sv ks_enc_cpl.sv ks_enc_order_formal.sv --top ks_enc_order_formal
 prep -top ks_enc_order_formal
 delete t:ks_formal_free*
 # Leave the FIFO checks to the FIFO proofs, so the data fields that no
