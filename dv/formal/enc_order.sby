@@ -7,7 +7,7 @@ timeout 120
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # Read the FIFO arrays as flops, so that the invariants can name their words
