@@ -239,6 +239,25 @@ module ks_adapt_queue_formal
   add_offered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (add_valid || !head_valid || flush_i));
 
+  // Check that the room comes back in the cycle after a verdict or an add
+  // frees an entry, whatever else happens in that cycle
+  logic frees;
+  logic freed_q;
+
+  assign frees = verd_q && (state_q[held_verd_tag] == TagDropped ||
+      state_q[held_verd_tag] == TagOpen && !verd_held_q.pass) || add_taken && head_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= 1'b0;
+    end else begin
+      freed_q <= frees;
+    end
+  end
+
+  room_return_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!freed_q || room));
+
   // Check the room and the entries held against the shadow
   room_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (room == (held_q < HeldW'(Depth))));
@@ -248,6 +267,108 @@ module ks_adapt_queue_formal
 
   held_bound_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_q <= HeldW'(Depth)));
+
+  // Invariants that close the induction: each context's state against the
+  // entry that holds it, the order of the passed entries, and the frame
+  // whose counts are on their way. They name the queue's arrays, so the
+  // script reads them as flops.
+  localparam int unsigned EntryW = $clog2(Depth);
+
+  logic [Depth-1:0] entry_valid, entry_dropped, entry_counted, entry_passed;
+  logic [Depth-1:0][CTX_BITS-1:0] entry_tag;
+  logic entries_ok;
+  logic order_ok;
+  logic pending_ok;
+  int unsigned entries_held;
+  int unsigned tags_held;
+  int unsigned tags_passed;
+
+  assign entry_valid   = u_queue.valid_q;
+  assign entry_dropped = u_queue.dropped_q;
+  assign entry_counted = u_queue.counted_q;
+  assign entry_passed  = u_queue.passed_q;
+
+  always_comb begin
+    entries_ok = 1'b1;
+    entries_held = 0;
+    tags_held = 0;
+    tags_passed = 0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      entry_tag[e] = u_queue.tag_q[e].ctx[CTX_BITS-1:0];
+      entries_held += 32'(entry_valid[e]);
+    end
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      tags_held += 32'(state_q[t] != TagIdle);
+      tags_passed += 32'(state_q[t] == TagPassed);
+    end
+
+    // Map every entry held to its context, one entry a context
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (entry_valid[e]) begin
+        entries_ok &= u_queue.tag_q[e].ctx < ctx_t'(NumTags);
+        entries_ok &= state_q[entry_tag[e]] ==
+            (entry_passed[e] ? TagPassed : entry_dropped[e] ? TagDropped : TagOpen);
+        entries_ok &= !(entry_passed[e] && entry_dropped[e]);
+        entries_ok &= !KEY_CHECK || key_q[entry_tag[e]] == u_queue.key_q[e];
+        entries_ok &= entry_counted[e] ||
+            u_queue.counting_valid_q && u_queue.counting_q == EntryW'(e);
+        for (int unsigned f = e + 1; f < Depth; f++) begin
+          entries_ok &= !entry_valid[f] || entry_tag[e] != entry_tag[f];
+        end
+      end else begin
+        entries_ok &= !entry_passed[e];
+      end
+    end
+    entries_ok &= entries_held == tags_held && entries_held == 32'(held_q) &&
+        32'(u_queue.held_q) == entries_held && u_queue.room_q == (entries_held != Depth);
+  end
+
+  // Check the passed entries in verdict order against the model's order
+  always_comb begin
+    order_ok = 32'(u_queue.order_count_q) == tags_passed &&
+        u_queue.order_count_q == AdaptQueueW'(passed_q) &&
+        u_queue.order_tail_q == u_queue.order_head_q + EntryW'(u_queue.order_count_q);
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (i < 32'(passed_q)) begin
+        order_ok &= entry_valid[u_queue.order_q[u_queue.order_head_q+EntryW'(i)]] &&
+            entry_passed[u_queue.order_q[u_queue.order_head_q+EntryW'(i)]] &&
+            entry_tag[u_queue.order_q[u_queue.order_head_q+EntryW'(i)]] == order_q[i] &&
+            state_q[order_q[i]] == TagPassed;
+        for (int unsigned j = i + 1; j < Depth; j++) begin
+          order_ok &= j >= 32'(passed_q) || order_q[i] != order_q[j];
+        end
+      end
+    end
+  end
+
+  // Check the frame awaiting its counts and the verdict held for matching
+  always_comb begin
+    pending_ok = u_queue.counting_valid_q == awaiting_q && u_queue.verd_valid_q == verd_q;
+    if (awaiting_q) begin
+      pending_ok &= entry_valid[u_queue.counting_q] && !entry_counted[u_queue.counting_q] &&
+          entry_tag[u_queue.counting_q] == awaiting_tag_q &&
+          state_q[awaiting_tag_q] != TagPassed && state_q[awaiting_tag_q] != TagIdle;
+    end
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (entry_valid[e] && !entry_counted[e]) begin
+        pending_ok &= awaiting_q && u_queue.counting_q == EntryW'(e);
+      end
+    end
+    if (verd_q) begin
+      pending_ok &= u_queue.verd_q.tag.ctx == verd_held_q.tag.ctx &&
+          u_queue.verd_q.pass == verd_held_q.pass && verd_held_q.tag.ctx < ctx_t'(NumTags) &&
+          state_q[held_verd_tag] != TagPassed && !(awaiting_q && awaiting_tag_q == held_verd_tag);
+    end
+  end
+
+  entries_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entries_ok));
+
+  order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (order_ok));
+
+  pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pending_ok));
 
   // Cover a full queue freed by a verdict of a dropped entry, and a flush
   // while passed frames wait for their adds
