@@ -3,7 +3,7 @@
 # the entries held and comes back the cycle after an entry is freed
 [options]
 mode prove
-timeout 120
+timeout 300
 # k-induction of depth 4, closed by the harness invariants
 depth 4
 

@@ -11,13 +11,18 @@ export TMPDIR=/tmp
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 
-# Pick the proofs
+# Pick the proofs. Start the longest first, so that the run does not end on
+# a long proof started last. Proofs missing from this list run after it.
+longest=(health_table_cover health_table enc_buf adapt_queue soft_dec_read enc_order3 enc_order pool)
 if [ $# -gt 0 ]; then
   proofs=("$@")
 else
-  proofs=()
+  proofs=("${longest[@]}")
   for file in dv/formal/*.sby; do
-    proofs+=("$(basename "$file" .sby)")
+    proof=$(basename "$file" .sby)
+    if [[ " ${longest[*]} " != *" $proof "* ]]; then
+      proofs+=("$proof")
+    fi
   done
 fi
 
