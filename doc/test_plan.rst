@@ -1533,13 +1533,13 @@ inputs:
   model of the codeword buffer fills the slots in job order and completes
   them in fill order, with a plane of one or two one-bit beats, and frees a
   slot when the output stage releases it. At most two jobs are open, or three
-  in the bounded run. Every ready is free.
+  in ``enc_order3``. Every ready is free.
 - Health table: events reach the table as the monitor hands them on, one a
   cycle and three cycles (``OpLatency``) after they are taken, and none is
   taken in a clear pulse cycle or while the table sweeps. Each is a sense,
   decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
   the clear pulse and the refresh ready are free.
-- Adaptation queue: contexts 0 to 3, enough to fill the four entries, and
+- Adaptation queue: contexts 0 to 7, more than the four entries, and
   zero counts. A frame opens an entry
   only while ``room_o`` is high, never in a flush cycle and only after the
   counts of the frame before it. Counts come only after an open. No verdict
@@ -1559,6 +1559,15 @@ remove the FIFO checks of their two- and three-entry queues of flops instead,
 so that the CRC and tag fields drop out of the model, and ``fifo_flops2`` and
 ``fifo_flops3`` prove those queues.
 
+To close the induction, the encoder order harness adds invariants that place
+every open job: on its model queues, in the codeword slots (filled in job
+order, complete in fill order and marked sent once dispatched), in the output
+stage's task, plane and finish queues with its request, credits, read position
+and finish count, and in the completion queue. The scripts read the FIFO
+arrays as flops (``--no-implicit-memories``), so that the invariants can name
+their words. The invariants are written in the harness only, so no simulation
+checks them.
+
 The adaptation queue proof follows every context at the ports of
 ``ks_adapt_queue``: idle, open, dropped while it waits for its verdict, or
 passed while it waits for its add, with the passed frames in verdict order.
@@ -1567,16 +1576,21 @@ same cycle, as the queue's port table states. In every cycle ``drop_o`` must
 equal the frames that drop in it, an add must be the oldest passed frame with
 the key it opened with, a passed frame must be offered from that cycle on
 unless a flush comes, and ``room_o`` and ``queued_o`` must follow the entries
-held with no lag. So every counted frame is added once or dropped once, and
-the room that gives the credit back returns in the cycle after the verdict
-that frees an entry is matched, or after its add. The proof is bounded to 12
-cycles from reset, enough to fill the queue, match a verdict and free an
-entry. Unbounded ``abc pdr`` runs of the same harness, at eight contexts
-with the key check and at four without it, did not finish within 900
-seconds, and
-bounded runs past 12 cycles (``abc bmc3`` to 16 and 30, ``smtbmc`` with
-yices to 20 and bitwuzla to 24) did not finish within 9 minutes. None of
-them found a counterexample.
+held with no lag. ``room_o`` must also be high in the cycle after a verdict
+frees an entry (a failed verdict, or any verdict of a dropped entry) or an add
+is taken. So every counted frame is added once or dropped once, and the room
+that gives the credit back returns two cycles after the verdict handshake
+that frees an entry, or in the cycle after its add. The frame tracker
+registers the credit from the room one cycle later, which only simulation
+checks. How long a passed frame waits for its add depends on the bins, whose
+ready this proof leaves free.
+
+To close the induction, the adaptation queue harness adds invariants on the
+queue's internals: the entry that holds each context and its state, at most
+one entry a context, the passed entries in verdict order against the model's
+order, the frame whose counts are still on their way, and the verdict held
+for matching. Like those of the encoder order, they are read with the entry
+arrays as flops and are checked by the proof only.
 
 The health table proof takes two facts as given. The fill checks of its
 16-entry refresh queue are proved by ``health_queue``, which keeps only those
@@ -1599,21 +1613,21 @@ requests pending, a floor rise, the followed block outside the table with
 senses counted, and an op on each of the five forwarded lines. The run fails
 when a cover is not reached.
 
-Every proof is unbounded except ``enc_order3``, which checks 14 cycles from
-reset, and ``adapt_queue_bmc``, which checks 12. With three jobs open neither ``abc pdr`` nor a deeper bounded run
-finished within a few minutes. Three open jobs are needed to reach a slot that
-is complete again while its previous codeword still waits for release, and
+Every proof is unbounded. Three open jobs are needed to reach a slot that is
+complete again while its previous codeword still waits for release, and
 ``enc_order`` with two open jobs passes with the dispatch guard for that case
-removed. Run times were measured with ``FORMAL_JOBS=2 make formal`` on a
-shared machine with a load average of about 25, where all proofs took 32
-seconds together. The encoder proofs were timed later, on their own with
-``FORMAL_JOBS=2``. Each planted fault is a deliberate test bug, applied once
-by hand to a copy of the RTL and never committed, and its proof failed on the
-property named.
+removed, which ``enc_order3`` catches. Run times were measured on ab1978a on a
+shared 8-core machine with a load average of about 11, once with
+``FORMAL_JOBS=1`` (about 150 s for all proofs) and once as ``make formal``
+runs them, four at a time and longest first (111 s for all proofs). Each
+planted fault is a deliberate test bug, applied once by hand to a copy of the
+RTL and never committed, and its proof failed on the property named. For the
+encoder order and adaptation queue proofs, a bounded run of the same harness
+on the faulty copy gave the counterexample.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 18 34 14 6 16
+   :widths: 12 16 32 14 10 16
 
    * - Proof
      - Unit and size
@@ -1625,110 +1639,110 @@ property named.
      - ``ks_fifo`` of flops, 4 entries of 2 bits
      - A followed entry leaves intact and in order, the fill matches the handshakes and the depth, ready only with room, valid only when filled, the head valid within a cycle and held while stalled
      - prove, ``abc pdr``
-     - 3 s
+     - 1 s alone, 1 s four at a time
      - yes: read pointer without its wrap (``track_order_a``)
    * - ``fifo_ram4``
      - ``ks_fifo`` on a RAM, 4 entries of 2 bits
      - As ``fifo_flops4``
      - prove, ``abc pdr``
-     - 3 s
+     - 1 s alone, 2 s four at a time
      - yes: skid register loaded from the input instead of the arriving word (``track_order_a``)
    * - ``fifo_ram5``
      - ``ks_fifo`` on a RAM, 5 entries of 2 bits
      - As ``fifo_flops4``
      - prove, ``abc pdr``
-     - 4 s
+     - 1 s alone, 2 s four at a time
      - yes: bypass taken while a RAM read is in flight (``head_latency_a``)
    * - ``rr_arb2``
      - ``ks_rr_arb``, 2 requesters, as in the client build's column map fetch
      - As ``rr_arb3`` with a bound of 1 grant
      - prove, ``abc pdr``
-     - below 1 s, run alone
+     - below 1 s alone, 1 s four at a time
      - yes: grant always from the bottom (``wait_bound_a``)
    * - ``rr_arb3``
      - ``ks_rr_arb``, 3 requesters
      - A held request is granted after at most N - 1 = 2 grants to others, so within 2 cycles of waiting when every grant is taken
      - prove, ``abc pdr``
-     - 1 s
+     - 1 s alone, 1 s four at a time
      - yes: pointer moved to the winner instead of past it (``wait_bound_a``)
    * - ``rr_arb4``
      - ``ks_rr_arb``, 4 requesters
      - As ``rr_arb3`` with a bound of 3 grants
      - prove, ``abc pdr``
-     - 3 s
+     - below 1 s alone, 1 s four at a time
      - yes: grant always from the bottom (``wait_bound_a``)
    * - ``pool``
      - ``ks_staging_pool``, 4 slots, 4 contexts, 2 decoder readers
      - Every slot is exactly one of unused, on the free list or owned. A slot is granted only when unowned and freed only when owned. Each class count equals its owned slots, and the counts and the free count add up to the pool. A grant needs no more than the free slots and, with settled reserves, stays in its own reserve or in the unreserved slots
      - prove, ``smtbmc yices``, k-induction of depth 8
-     - 7 s
+     - 2 s alone, 4 s four at a time
      - yes: free without the ownership check (``slot_freed_once_a``)
    * - ``intake``
      - ``ks_intake``, 4 host contexts, 1 member context
      - Every host context is exactly one of never used, on the recycle list or busy, and the recycle list holds nothing else. A member context is free or busy. A context is handed out only while free. Every accepted descriptor and member job is in flight, in an output register or taken, never lost or counted twice, and no output register is overwritten. A followed descriptor leaves as its own job or as a rejection with its tag
      - prove, ``smtbmc yices``, k-induction of depth 8
-     - 5 s
+     - 2 s alone, 3 s four at a time
      - yes: rejection register overwritten while stalled (``rej_not_overwritten_a``), member contexts put on the host recycle list (``recycle_count_a``), wrong tag in a rejection (``track_reject_held_a``)
    * - ``soft_dec_read``
      - ``ks_soft_dec_read``, 32 lanes, Z up to 64, 2-entry edge FIFO
      - No APP word is read while its write-back is due, except in the cycle of that write-back, which the bypass serves. No decision word of a syndrome pair is read while due. The ``pending_q`` bit of a word is set exactly while its write-back is due, and the credits never exceed the FIFO
      - prove, ``smtbmc yices``, k-induction of depth 8
-     - 20 s
+     - 6 s alone, 14 s four at a time
      - yes: hazard check without the pending bit of the read word (``app_read_after_write_a``)
    * - ``fifo_flops2``
      - ``ks_fifo`` of flops, 2 entries of 2 bits
      - As ``fifo_flops4``
      - prove, ``abc pdr``
-     - 1 s
+     - below 1 s alone, 1 s four at a time
      - not tried
    * - ``fifo_flops3``
      - ``ks_fifo`` of flops, 3 entries of 2 bits
      - As ``fifo_flops4``
      - prove, ``abc pdr``
-     - 1 s
+     - 1 s alone, 1 s four at a time
      - not tried
    * - ``enc_buf``
      - ``ks_enc_buf``, 1-bit beats, slots of 4 beats, 3 jobs open
      - Each slot is owned exactly while it is not free, and the two owners differ. A payload beat starts only a free slot and continues only the slot its job owns. A parity beat goes only to the slot owned by the oldest job whose payload is whole. Only a complete slot is read or released, and only within its plane. The codeword in the slot read next is the oldest job's, with its length
      - prove, ``abc pdr``
-     - 22 to 52 s
+     - 17 s alone, 71 s four at a time
      - yes: first payload beat into a slot that is not free (``start_free_slot_a``)
    * - ``enc_order``
      - ``ks_enc_out`` and ``ks_enc_cpl``, 1-bit beats, 2 jobs open
-     - Completions leave in job order, with DESC_ERROR, READ_ERROR or OK as each job's own, and each finish meets its job at the head of the completion order. Requests leave in order and never for a failed read. Each plane follows its request and has its job's length. The output stage dispatches the codeword of its own job, reads and releases only complete slots that it dispatched, and holds no more request credits than slots
-     - prove, ``abc pdr``
-     - 3 to 4 min
+     - Completions leave in job order, with DESC_ERROR, READ_ERROR or OK as each job's own, and each finish meets its job at the head of the completion order. Requests leave in order and never for a failed read. Each plane follows its request and has its job's length. The output stage dispatches the codeword of its own job, reads and releases only complete slots that it dispatched, and holds no more request credits than slots. The invariants place every open job in the model queues, the slots and the queues of both stages
+     - prove, ``smtbmc bitwuzla``, k-induction of depth 4
+     - 3 s alone, 6 s four at a time
      - yes: failed job finished ahead of the plane before it (``finish_in_turn_a``)
    * - ``enc_order3``
      - As ``enc_order``, 3 jobs open
      - As ``enc_order``
-     - bmc to 14 cycles, ``abc bmc3``
-     - 42 to 57 s
+     - prove, ``smtbmc bitwuzla``, k-induction of depth 4
+     - 5 s alone, 9 s four at a time
      - yes: complete slot dispatched twice (``dispatch_owner_a``)
    * - ``health_table``
      - ``ks_health_table``, 2 sets of 4 ways, 16-entry refresh queue
      - Every raised request is sent once, waits in the queue, is pending, is counted lost or was dropped by an erase of its entry, and the pending count equals the pending entries. The followed block's count, or its set's floor while it is outside the table, is never below its senses since its erase, the last clear or reset. The update stage sees every earlier commit on its set
      - prove, ``smtbmc bitwuzla``, k-induction of depth 4
-     - 29 to 92 s, run alone and beside one other proof
+     - 28 s alone, 60 s four at a time
      - yes: floor kept on an eviction (``count_bound_a``, 25 cycles from reset), raised requests never queued (``requests_kept_a``, 21 cycles)
    * - ``health_table_cover``
      - As ``health_table``
      - The covers listed above, all reached within 42 cycles of reset
      - cover, ``smtbmc bitwuzla``, 50 cycles
-     - 81 to 92 s
+     - 67 s alone, 110 s four at a time
      - not applicable
    * - ``health_queue``
      - ``ks_fifo`` of flops, 16 entries of 2 bits
      - The fill matches the handshakes and the depth, ready only with room, valid only when filled
      - prove, ``abc pdr``
-     - 2 s
+     - 1 s alone, 1 s four at a time
      - not tried
-   * - ``adapt_queue_bmc``
-     - ``ks_adapt_queue``, 4 entries, contexts 0 to 3
-     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held
-     - bmc to 12 cycles, ``abc bmc3``
-     - 90 s
-     - not tried
+   * - ``adapt_queue``
+     - ``ks_adapt_queue``, 4 entries, contexts 0 to 7
+     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held, and ``room_o`` is high in the cycle after a verdict or an add frees an entry
+     - prove, ``smtbmc bitwuzla``, k-induction of depth 4
+     - 18 s alone, 35 s four at a time
+     - yes: a passed verdict of a dropped entry added (``add_passed_a``, ``add_key_a``), an entry already dropped counted again at a flush or at its failed verdict (``drops_exact_a``), the room registered from the old fill (``room_a``), an entry added in its match cycle also queued for a later add (``add_passed_a``)
 
 Mutants
 -------

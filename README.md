@@ -210,7 +210,7 @@ targets.
 | Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
 | Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.85% of lines, 99.82% of branches; client 99.88%, 99.82%; 125 named cover points hit, on ba622ff with the exclusion list of 5852455 | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 18 of 18 decided: 15 proved unbounded, `enc_order3` bounded at 14 cycles, `adapt_queue_bmc` bounded at 12 cycles, and the health table's cover run reached its 13 covers, on ba622ff | `make formal` |
+| Formal proofs at small sizes | every proof decided | 18 of 18 decided: 17 proved unbounded and the health table's cover run reached its 13 covers, in 111 s with four at a time, on ab1978a | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on ba622ff | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
@@ -357,13 +357,12 @@ found by a probe or a review, with its reason.
   file with the adaptation registers was neither synthesized nor laid out
   again (its rows hold version 1.2), and neither `make gate` nor
   `make accuracy` was run on the RTL of version 1.3.
-- The adaptation unit's proof (`adapt_queue_bmc`) is bounded at 12 cycles
-  from reset on the verdict queue with four contexts. That depth fills the
-  queue, matches a verdict and frees an entry. The unbounded runs (abc pdr)
-  did not finish in 900 s, and deeper bounded runs did not finish either.
-  The credit itself is checked in simulation only: the proof shows that the
-  queue's room follows the entries held, from which the frame tracker
-  registers the credit.
+- The adaptation unit's proof (`adapt_queue`) covers its verdict queue
+  only. It shows that the queue's room comes back in the cycle after a
+  verdict or an add frees an entry. The credit that the frame tracker
+  registers from the room is checked in simulation only, and how long a
+  passed frame waits for its add depends on the bins, which the proof
+  leaves free.
 - A frame's counts are complete four cycles after its last payload beat,
   and the unit asserts that its verdict never comes sooner. The post-decode
   check sends a verdict only after the last write response of the payload,
@@ -561,14 +560,14 @@ found by a probe or a review, with its reason.
   every state of their enum, and in the enterprise build only the soft
   decoder's lines for three and four sub-circulant passes, which it never
   makes.
-- The formal proofs run at small sizes (four slots and contexts, 32 lanes,
-  FIFOs of two to five entries, one-bit beats and two or three open program
-  jobs) and take their inputs as constrained in the test plan. Larger sizes
-  are checked by the same assertions in simulation. The encoder's completion
-  order is proved with two jobs open (`enc_order`) and only checked to a
-  depth of 14 cycles with three (`enc_order3`), because the unbounded proof
-  with three jobs did not finish in a few minutes. A slot dispatched twice
-  shows only with three jobs open.
+- The formal proofs run at small sizes (four slots and contexts, eight
+  contexts on the adaptation queue, 32 lanes, FIFOs of two to five entries,
+  one-bit beats and two or three open program jobs) and take their inputs
+  as constrained in the test plan. Larger sizes are checked by the same
+  assertions in simulation. A slot dispatched twice shows only with three
+  program jobs open (`enc_order3`). The invariants that close the induction
+  of the health table, encoder order and adaptation queue proofs are written
+  in their harnesses only, so no simulation checks them.
 - The encoder is laid out only as its fetch and intake stages. It is
   165,737 cells after synthesis (`make syn-enc`), and its CRC stage, which
   holds its two worst synthesis paths, was not laid out for the reason given
