@@ -492,16 +492,22 @@ found by a probe or a review, with its reason.
   141 and fails on the client build, where it is listed in
   `dv/top/known_failing.txt`. There job 0x0007 ends UNCORRECTABLE after 10
   reads, its soft decode stopping at 20 iterations, and the reference model
-  predicts the same completion. It passed on both builds on the commit
-  before the LLR adaptation was merged (23cb7d7), with the unit disabled as
-  it is in the test, and the change of timing that the merge brings was not
-  found. The test's outcome depends on timing, through the order in which
-  the held jobs of one tracker key finish and look up the tracker. A held job's history read
-  takes the offsets of the seed job or of a held job that has already
-  finished, and the specification leaves that order to timing. With other
-  timing draws (`+timing_salt=7919`) job 0x0005 reads at 0x02 instead of 0x04
-  and ends UNCORRECTABLE after 10 reads, its soft decode stopping at 20
-  iterations. The reference model predicts the same completion.
+  predicts the same completion. The adaptation RTL does not cause it: the
+  merged RTL with the old testbench (04aad3e) gives the same port trace in
+  every cycle as the commit before the merge (23cb7d7). The testbench's new
+  adaptation monitor changes the order in which Verilator evaluates the bus
+  models, and every bus model draws from one shared random stream, so the
+  descriptor of the seed job comes two cycles earlier (cycle 6273 instead
+  of 6275). Held job 0x0002 then finishes before job 0x0007 looks up the
+  tracker, and job 0x0007's history read takes 0x02 offsets instead of the
+  seed's 0x04. The specification leaves that order to timing. The check that
+  every job ends OK is therefore a property of the drawn noise and timing,
+  not of the design: on 23cb7d7, 7 of 25 runs with other timing draws
+  (`+timing_salt`) fail in the same way, and 5 of the same 25 on this
+  release. Every job stays within 12 reads in every one of these runs, which
+  is the requirement. The test stays listed rather than having its check
+  changed. Giving each bus model its own random generator would keep a
+  passive monitor from moving the timing of other tests, and is not done.
 - `recovery_bound_2` (seed 241) and `recovery_bound_3` (seed 341) fail on both
   builds and are listed in `dv/top/known_failing.txt`. On seed 241 the seed
   job 0x0001 ends UNCORRECTABLE after 10 reads, so most held jobs find no
