@@ -300,6 +300,7 @@ insertion delay:
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |
 | Tracker, full size, third attempt | 217a5de | 14,747 | 16,680 of 16,680 | 0 | +487.9 / +1,194.4 ps | +69.6 / +1.0 ps | pass |
 | Tracker, full size, with the erase queue and walk | 45669e7 | 19,367 | 21,301 of 21,301 | 0 | +489.6 / +1,130.2 ps | +67.2 / +15.0 ps | pass |
+| Tracker, full size, on the shared banked line memory | 12d6784 | 18,554 | 20,475 of 20,475 | 0 | +453.2 / +1,074.9 ps | +65.9 / +25.2 ps | pass |
 | Media health monitor, 1,024 sets, first attempt (macros 4 um apart) | d378a2a | not reported | not routed | 10,974 after the first pass | not reached | not reached | stopped when the router ran out of memory |
 | Media health monitor, 1,024 sets, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 36,197 of 36,197 | 0 | +661.2 / +1,257.5 ps | +57.8 / +26.2 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |

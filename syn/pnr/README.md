@@ -306,6 +306,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, second attempt | 10b536e | 12,820 | 32 | 10,218.3 | 34,252.8 | 14,767 of 14,767 | 0 | -30.2 / -30.5 | +92.1 / 0.0 | +884.0 / 0.0 | -0.8 / -0.8 | fail |
 | `tracker`, third attempt | 217a5de | 14,747 | 32 | 10,565.5 | 34,937.2 | 16,680 of 16,680 | 0 | +487.9 / 0.0 | +69.6 / 0.0 | +1,194.4 / 0.0 | +1.0 / 0.0 | pass |
 | `tracker`, with the erase queue and walk | 45669e7 | 19,367 | 32 | not recorded | not recorded | 21,301 of 21,301 | 0 | +489.6 / 0.0 | +67.2 / 0.0 | +1,130.2 / 0.0 | +15.0 / 0.0 | pass |
+| `tracker`, on the shared banked line memory | 12d6784 | 18,554 | 32 | 11,205.9 | 37,724.9 | 20,475 of 20,475 | 0 | +453.2 / 0.0 | +65.9 / 0.0 | +1,074.9 / 0.0 | +25.2 / 0.0 | pass |
 | `health`, first attempt (macros 4 um apart) | d378a2a | not reported | 32 | not reported | core 42,808 | not routed | 10,974 after the first pass | not reached | not reached | not reached | not reached | stopped |
 | `health`, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 32 | 13,346.8 | 44,526.1 | 36,197 of 36,197 | 0 | +661.2 / 0.0 | +57.8 / 0.0 | +1,257.5 / 0.0 | +26.2 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
@@ -326,7 +327,13 @@ the CRC's beat term register, and its worst hold path lies between two
 completion flags. It took 103 minutes, 28 of them before detailed routing, and its
 router peaked at 8.2 GB after four iterations of detailed routing (5,939,
 764, 488 and 10 violations, then none).
-The run with the health taps (12d6784) has the same worst setup path, from
+The tracker on the shared banked line memory (`rtl/lib/ks_ram_banked.sv`,
+12d6784) passes on its first attempt. Its worst setup path at WC runs from
+the settings input (`cfg_i`) into the erase queue entry (`erase_entry_q`),
+and its worst hold path at BC from the memory's write line to its held line
+(`u_lines.held_line_o`), 25.2 ps against 15.0 ps before. It took 59 minutes
+on 4 cores, and its router peaked at about 13.7 GB.
+The post-decode run with the health taps (12d6784) has the same worst setup path, from
 `pay_i` into `u_write.u_crc.beat_term_q`, and its worst hold path at BC runs
 from `info_for_cpl_q` to `rsp_for_cpl_q`. It took 39 minutes on 4 cores, and
 its router peaked at about 8.6 GB.
