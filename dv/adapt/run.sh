@@ -7,7 +7,8 @@ source dv/lib/unit_suite.sh
 
 # Seeds follow the place in this list, so add new tests at its end
 all_tests=(basic random verdict_order unmatched failed not_converged clear disable clip saturation
-  window decay min_count strobes credit reset member reg_wait mask_live collide stat_timing groups)
+  window decay min_count strobes credit reset member reg_wait mask_live collide stat_timing groups
+  rule_values verdict_gap)
 known_list=dv/adapt/known_failing.txt
 tb=(dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/ref/ks_ref_adapt_pkg.sv dv/adapt/tb_adapt.sv)
 sizes=(ent:256:256 cli:64:128)

@@ -1426,11 +1426,252 @@ module tb_adapt #(
       "collide": test_collide();
       "stat_timing": test_stat_timing();
       "groups": test_groups();
+      "rule_values": test_rule_values();
+      "verdict_gap": test_verdict_gap();
       default: tb_fail($sformatf("unknown test %s", test_name));
     endcase
     drain();
     tb_check(frames_sent > 0, "frames were sent");
     finish_test();
   end
+
+  // Update rule worked by hand, and verdicts at their shortest distance
+
+  typedef int unsigned review_counts_t[NumSoftIndex];
+  typedef int review_values_t[NumSoftIndex];
+
+  llr_write_t review_writes[$];
+  longint unsigned review_last_beat[MaxCtx];
+  longint unsigned review_verdicts[$];
+  int unsigned review_gaps[$];
+
+  // Record the set writes taken, and each verdict's distance from the last
+  // payload beat of its context
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (wr_valid && wr_ready) review_writes.push_back(wr);
+      if (pay_valid && pay.last) review_last_beat[pay.ctx] = cycle;
+      if (verd_valid) begin
+        review_verdicts.push_back(cycle);
+        if (review_last_beat[verd.tag.ctx] != 0) begin
+          review_gaps.push_back(32'(cycle - review_last_beat[verd.tag.ctx]));
+          review_last_beat[verd.tag.ctx] = 0;
+        end
+      end
+    end
+  end
+
+  // A converged, passing host frame whose payload holds exactly bits[i] bits
+  // of soft index i, the first ones[i] of them decoded as 1, in random places
+  function automatic tb_frame review_frame(profile_t profile, int unsigned page_type,
+                                           int unsigned bucket, bit seven, review_counts_t bits,
+                                           review_counts_t ones);
+    tb_frame f;
+    int unsigned k = 0;
+    int unsigned order[$];
+    bit decoded[$];
+
+    foreach (bits[i]) begin
+      k += bits[i];
+      for (int unsigned c = 0; c < bits[i]; c++) begin
+        order.push_back(i);
+        decoded.push_back(c < ones[i]);
+      end
+    end
+    f = make_frame(k, seven, profile, page_type, bucket, 1'b1);
+    f.converged = 1'b1;
+    f.pass = 1'b1;
+    f.counts = empty_line();
+
+    // Shuffle the bits over the payload
+    for (int unsigned n = k - 1; n > 0; n--) begin
+      int unsigned m = $urandom_range(n);
+      int unsigned index = order[n];
+      bit one = decoded[n];
+      order[n]   = order[m];
+      decoded[n] = decoded[m];
+      order[m]   = index;
+      decoded[m] = one;
+    end
+
+    for (int unsigned n = 0; n < k; n++) begin
+      int unsigned b = n / BeatW;
+      int unsigned j = n % BeatW;
+      for (int p = 0; p < 3; p++) f.rows[p*f.beats+b][j] = p < 2 || seven ? order[n][p] : 1'b0;
+      f.pay_rows[b][j] = decoded[n];
+      f.counts.bits[order[n]]++;
+      if (decoded[n]) f.counts.ones[order[n]]++;
+    end
+    return f;
+  endfunction
+
+  // Read one key's sixteen counts and compare them with the expected line
+  task automatic review_read_key(string name, int unsigned key, review_counts_t bits,
+                                 review_counts_t ones);
+    logic [31:0] value;
+    reg_access(1'b1, BinAddrReg, 32'(16 * key), value);
+    for (int i = 0; i < 16; i++) begin
+      longint unsigned want = i % 2 ? ones[i/2] : bits[i/2];
+      reg_access(1'b0, BinDataReg, '0, value);
+      tb_check(value == 32'(want), $sformatf(
+               "%s: key %0d count %0d reads %0d, expected %0d", name, key, i, value, want));
+    end
+  endtask
+
+  // Send one frame and check every set write of the update it must start
+  task automatic review_case(string name, adapt_cfg_t value, profile_t profile,
+                             int unsigned page_type, int unsigned bucket, bit seven,
+                             review_counts_t bits, review_counts_t ones, review_values_t want,
+                             logic [NumSoftIndex-1:0] want_mask);
+    int unsigned members[$];
+    media_group_t group = value.group[profile];
+
+    set_cfg(value);
+    for (int p = 0; p < NumProfiles; p++) if (value.group[p] == group) members.push_back(p);
+    review_writes.delete();
+    $display("[%0d] review case %s", cycle, name);
+    frame_q.push_back(review_frame(profile, page_type, bucket, seven, bits, ones));
+    drain();
+
+    tb_check(review_writes.size() == members.size(), $sformatf(
+             "%s: %0d set writes, expected %0d", name, review_writes.size(), members.size()));
+    foreach (review_writes[w]) begin
+      llr_write_t taken = review_writes[w];
+      string text = model.write_text(taken);
+      bit right_key;
+      if (w >= members.size()) break;
+      right_key = 32'(taken.key.profile) == members[w] && 32'(taken.key.page_type) == page_type &&
+          32'(taken.key.bucket) == bucket && taken.key.seven == seven;
+      tb_check(right_key, $sformatf(
+               "%s: set write %0d to %s, expected profile %0d", name, w, text, members[w]));
+      tb_check(taken.mask == want_mask, $sformatf(
+               "%s: set write mask %b, expected %b", name, taken.mask, want_mask));
+      foreach (want[i]) begin
+        if (!want_mask[i]) continue;
+        tb_check(int'(taken.set[i]) == want[i], $sformatf(
+                 "%s: value of index %0d is %0d, expected %0d", name, i, int'(taken.set[i]), want[i]
+                 ));
+      end
+    end
+  endtask
+
+  // The update rule on hand-worked keys: rounding of halves, both clip limits,
+  // gain 0 and 255, a minimum that keeps some indices, a soft index with no
+  // bits, three strobes, payloads of one class only, and both decay modes
+  task automatic test_rule_values();
+    adapt_cfg_t value = group_cfg(4);
+    review_counts_t bits_a = '{1500, 700, 300, 0, 200, 400, 96, 900};
+    review_counts_t ones_a = '{3, 40, 90, 0, 150, 380, 96, 899};
+    review_counts_t half_bits_a = '{750, 350, 150, 0, 100, 200, 48, 450};
+    review_counts_t half_ones_a = '{1, 20, 45, 0, 75, 190, 48, 449};
+    review_counts_t none = '{0, 0, 0, 0, 0, 0, 0, 0};
+    review_counts_t bits_d = '{2000, 1000, 600, 496, 0, 0, 0, 0};
+    review_counts_t ones_d = '{1, 30, 500, 495, 0, 0, 0, 0};
+    review_counts_t bits_e = '{424, 592, 544, 368, 304, 120, 1208, 536};
+    review_counts_t ones_e = '{211, 210, 245, 180, 141, 53, 621, 227};
+    review_counts_t bits_f = '{1000, 1000, 1000, 96, 500, 500, 0, 0};
+
+    value.window = WindowW'(12);
+    value.min_count = MinCountW'(0);
+    value.gain = GainW'(8'h10);
+    wr_stall = 0;
+    verdict_shuffle = 1'b0;
+
+    // Gain 1.0, every index written, counts halved
+    review_case("gain 1.0", value, profile_t'(1), 2, 1, 1'b1, bits_a, ones_a,
+                '{8, 3, 1, -1, -2, -5, -7, -9}, 8'hFF);
+    review_read_key("halved", 19, half_bits_a, half_ones_a);
+
+    // Gain 255 on the halved key plus one more frame, minimum 350, counts cleared
+    value.gain = GainW'(8'hFF);
+    value.min_count = MinCountW'(350);
+    value.decay_clear = 1'b1;
+    review_case("gain 255", value, profile_t'(2), 2, 1, 1'b1, bits_a, ones_a,
+                '{15, 15, 9, -9, -15, -15, -15, -15}, 8'hA7);
+    review_read_key("cleared", 19, none, none);
+
+    // Gain 0 writes zeros
+    value.gain = GainW'(0);
+    value.min_count = MinCountW'(0);
+    value.decay_clear = 1'b0;
+    review_case("gain 0", value, profile_t'(0), 2, 1, 1'b1, bits_a, ones_a,
+                '{0, 0, 0, 0, 0, 0, 0, 0}, 8'hFF);
+
+    // Three strobes never write indices 4 to 7
+    value.gain = GainW'(8'h30);
+    value.min_count = MinCountW'(1);
+    review_case("three strobes", value, profile_t'(5), 0, 3, 1'b0, bits_d, ones_d,
+                '{15, 11, -11, -15, 0, 0, 0, 0}, 8'h0F);
+
+    // Gain 8.0 puts d_i x G on halves, which round up
+    value.gain = GainW'(8'h80);
+    value.min_count = MinCountW'(0);
+    review_case("halves", value, profile_t'(9), 1, 2, 1'b1, bits_e, ones_e,
+                '{-2, 5, 0, -1, 0, 1, -2, 2}, 8'hFF);
+
+    // Payloads of one class only: every value leans to the other class
+    value.gain = GainW'(8'h10);
+    review_case("all zeros", value, profile_t'(13), 3, 0, 1'b1, bits_f, none,
+                '{-2, -2, -2, -5, -3, -3, -12, -12}, 8'hFF);
+    review_case("all ones", value, profile_t'(14), 3, 1, 1'b1, bits_f, bits_f,
+                '{2, 2, 2, 6, 3, 3, 12, 12}, 8'hFF);
+    read_used_keys();
+  endtask
+
+  // Verdicts four cycles after the last payload beat, the shortest distance
+  // at the top level, then four verdicts in consecutive cycles with the queue
+  // full and a counted frame waiting for the credit
+  task automatic test_verdict_gap();
+    adapt_cfg_t  value = group_cfg(4);
+    int unsigned shortest = 0;
+    int unsigned at_shortest = 0;
+    int unsigned run = 1;
+    int unsigned longest_run = 1;
+    int unsigned start;
+
+    value.window = WindowW'(12);
+    set_cfg(value);
+    k_min = 1024;
+    k_max = 4096;
+    frame_gap = 0;
+    first_gap = 0;
+    beat_gap = 0;
+    verdict_gap = 0;
+    verdict_shuffle = 1'b0;
+    verdict_min = 3;
+    verdict_max = 3;
+    review_gaps.delete();
+    send(30);
+    drain();
+    foreach (review_gaps[i]) begin
+      if (i == 0 || review_gaps[i] < shortest) shortest = review_gaps[i];
+      if (review_gaps[i] == 4) at_shortest++;
+    end
+    tb_check(shortest == 4 && at_shortest >= 20, $sformatf(
+             "verdict_gap: shortest distance %0d cycles, %0d verdicts at 4", shortest, at_shortest
+             ));
+
+    // Hold the verdicts until four entries are held and a fifth frame waits
+    verdict_min  = 8;
+    verdict_max  = 8;
+    verdict_hold = 1'b1;
+    review_verdicts.delete();
+    start = 0;
+    send(5);
+    while (!(model.held_entries() == AdaptQueueDepth && credit_window) && cycle < cycle_limit / 2)
+      @(negedge clk);
+    tb_check(model.held_entries() == AdaptQueueDepth && credit_window,
+             "verdict_gap: four entries held and a frame waiting for the credit");
+    verdict_hold = 1'b0;
+    drain();
+    foreach (review_verdicts[i]) begin
+      if (i > 0 && review_verdicts[i] == review_verdicts[i-1] + 1) run++;
+      else run = 1;
+      if (run > longest_run) longest_run = run;
+    end
+    tb_check(longest_run >= AdaptQueueDepth, $sformatf(
+             "verdict_gap: %0d verdicts in consecutive cycles", longest_run));
+    read_used_keys();
+  endtask
 
 endmodule
