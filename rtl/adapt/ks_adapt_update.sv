@@ -296,6 +296,10 @@ module ks_adapt_update
   `KS_ASSERT(wr_in_busy_a, wr_valid_o |-> busy_o)
   `KS_ASSERT(wr_values_a, wr_valid_o |-> values_fit)
   `KS_ASSERT(wr_member_a, wr_valid_o |-> group_q[wr_o.key.profile] == key_q.group)
+  `KS_ASSERT(wr_ascending_a, take && rest != '0 |=> wr_valid_o && wr_o.key.profile > $past
+                             (wr_o.key.profile))
+  `KS_ASSERT(wr_three_strobes_a,
+             wr_valid_o && !wr_o.key.seven |-> wr_o.mask[NumSoftIndex-1:LowIndices] == '0)
   `KS_ASSERT(done_in_busy_a, done_o |-> busy_o)
   `KS_ASSERT(done_ends_a, done_o |=> !busy_o)
   `KS_ASSERT(diff_range_a, busy_q && step_q >= StepW'(DiffStep) |-> diffs_fit)
