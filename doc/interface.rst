@@ -1750,7 +1750,12 @@ integer.
 A positive channel value favours 0, so an index seen mostly with decoded zeros
 gets a positive value. The class totals N0 and N1 remove the data's own balance
 of ones and zeros. The clip is symmetric, so a saturated value never favours a
-one, and it never reaches +16, which a 5-bit entry cannot hold.
+one, and it never reaches +16, which a 5-bit entry cannot hold. The class
+totals assume payloads that hold both values, as scrambled data does. A key
+fed only with payloads of one value has no counts of the other class, and
+then every index leans to that other class. For example, with all payload
+bits decoded as 0, h_i = 1,000 and T = 4,096 give d_i = -33 and, at gain 1.0,
+a value of -2, which favours a one.
 
 Index i is written when h_i is at least ``ADAPT_MIN``, and otherwise keeps its
 table value. Indices 4 to 7 of a three-strobe key are never written. The
@@ -1898,8 +1903,9 @@ of the pulse every frame that has not been added is dropped (see `Verdicts`_),
 and an add already past its line read completes its bin write but starts no
 update. An update in progress finishes its set writes and its decay write.
 Then the sweep writes lines 0 to 127 with zeros, one line a cycle, from the
-cycle after the bins become free (the cycle after the pulse when they are
-free), and ``SWEEP`` reads 0 from the cycle after line 127 is written. Frames
+first cycle after the pulse in which the bins are free (the cycle after the
+pulse when they are free in it), and ``SWEEP`` reads 0 from the cycle after
+line 127 is written. Frames
 dispatched while ``SWEEP`` is set are not counted.
 
 A disable is the cycle in which ``ADAPT_CTRL.ENABLE`` falls, the cycle in which
@@ -3108,7 +3114,7 @@ handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
    * - ``verd_valid_i``, ``verd_i``
      - in
      - ``adapt_verdict_t``
-     - Tap of the verdict handshake from the post-decode check to the recovery sequencer, ``pass`` = ``crc_ok`` and ``write_ok``
+     - Tap of the verdict handshake from the post-decode check to the recovery sequencer, ``pass`` = ``crc_ok`` and ``write_ok``. For a counted frame whose last payload beat handshake is in cycle t, the verdict must come in t + 4 or later, because the frame's counts reach its queue entry in t + 4 and a verdict is matched in the cycle after its handshake. The post-decode check gives t + 4 at the earliest, with no cycle to spare: the beat passes its W queue, the write response follows the last W beat, and the verdict leaves through the response queue and its own register
    * - ``credit_o``
      - out
      - 1
@@ -3296,7 +3302,7 @@ the key as address.
    * - ``busy_o``
      - out
      - 1
-     - From u + 1 until ``done_o``. ``ADAPT_STATUS.UPDATE`` is set from u + 1 through the decay write
+     - From u + 1 until ``done_o``. ``ADAPT_STATUS.UPDATE`` is set from u + 1 through the cycle of ``done_o``, and reads 0 in the decay write
 
 The arithmetic of `Update rule`_ is pipelined over the twelve cycles from u:
 the differences n0_i, the class sums, 18 logarithms of up to 27-bit arguments
