@@ -9,7 +9,7 @@ build=$(cd "$build" && pwd)
 
 tests=("list 201" "share 202" "llr 203" "reset 204" "map 205" "map_ports 206" "enc_rules 207"
   "enc_shapes 208" "enc_life 209" "enc_acquire 210" "enc_race 211" "stray_entry 212"
-  "llr_write 213")
+  "llr_write 213" "llr_race 214")
 max_z_list=(256 128)
 rtl=(rtl/ks_pkg.sv rtl/enc/ks_enc_pkg.sv rtl/lib/ks_ram_sp.sv rtl/lib/ks_rr_arb.sv
   rtl/profile/ks_profile_fetch.sv rtl/profile/ks_profile_list.sv rtl/profile/ks_profile_llr.sv

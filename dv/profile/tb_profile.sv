@@ -1602,6 +1602,7 @@ module tb_profile;
       "share": test_share();
       "llr": test_llr();
       "llr_write": test_llr_write();
+      "llr_race": test_llr_race();
       "reset": test_reset();
       "stray_entry": test_stray_entry();
       "enc_rules": test_enc_rules();
@@ -1620,5 +1621,96 @@ module tb_profile;
              test_name, fetches_done, beats_done, sets_done, prog_answers.size());
     tb_finish(test_name);
   end
+
+  // Same-entry races of a set write and an LLR_DATA write
+
+  longint unsigned race_reg_at;
+  longint unsigned race_set_at;
+
+  // Note the cycle in which an LLR_DATA write reaches the table, and the
+  // cycle in which a set write is taken
+  always @(posedge clk) begin
+    if (u_dut.u_llr.req_valid_i && u_dut.u_llr.req_data_i && u_dut.u_llr.req_write_i) begin
+      race_reg_at = cycle;
+    end
+    if (llr_wr_valid && llr_wr_ready) race_set_at = cycle;
+  end
+
+  // Write one entry through LLR_DATA and the same entry's set with a set write
+  // taken offset cycles after the register write reaches the table, then read
+  // the whole set back through LLR_DATA
+  task automatic llr_race_once(input string name, input logic [11:0] index, input int offset,
+                               input logic [LlrDataW-1:0] reg_value, input llr_write_t write,
+                               input bit allowed);
+    logic [31:0] rdata;
+    bit error;
+    longint unsigned taken;
+    logic [LlrDataW-1:0] want[8];
+    int unsigned select = int'(index[2:0]);
+
+    foreach (want[i]) want[i] = llr_model[{write.key, 3'(i)}];
+    reg_write(AddrLlrAddr, 32'(index), "LLR_ADDR");
+    @(negedge clk);
+    fork
+      begin
+        repeat (offset > 0 ? offset : 0) @(negedge clk);
+        set_write(write, allowed, taken);
+      end
+      begin
+        repeat (offset < 0 ? -offset : 0) @(negedge clk);
+        reg_access(1'b1, AddrLlrData, 32'(reg_value), rdata, error, 1'b1);
+        tb_check(!error, $sformatf("%s: LLR_DATA write accepted", name));
+      end
+    join
+    tb_check(64'(longint'(race_set_at) - longint'(race_reg_at)) == 64'(longint'(offset)),
+             $sformatf("%s: set write taken %0d cycles after the register write, expected %0d",
+                       name, longint'(race_set_at) - longint'(race_reg_at), offset));
+
+    // The later of the two stands; in the same cycle the register write goes first
+    want[select] = reg_value;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (allowed && write.mask[i] && (i != select || offset >= 0)) want[i] = write.set[i];
+    end
+    repeat (12) @(negedge clk);
+    for (int unsigned i = 0; i < 8; i++) begin
+      logic [11:0] entry = {write.key, 3'(i)};
+      reg_write(AddrLlrAddr, 32'(entry), "LLR_ADDR");
+      reg_access(1'b0, AddrLlrData, '0, rdata, error);
+      tb_check(!error && rdata == 32'(want[i]), $sformatf(
+               "%s: LLR_DATA %03h reads %0h, expected %0h", name, entry, rdata, want[i]));
+      llr_model[entry] = want[i];
+    end
+  endtask
+
+  // An LLR_DATA write and a set write of the same entry reaching the table
+  // two cycles apart to three cycles apart, with the entry's mask bit or the
+  // profile's allow bit clear in the same cycle
+  task automatic test_llr_race();
+    llr_write_t write;
+    logic [11:0] index;
+
+    repeat (ClearLimit + 10) @(negedge clk);
+    for (int offset = -2; offset <= 3; offset++) begin
+      for (int unsigned round = 0; round < 3; round++) begin
+        string name = $sformatf("llr_race offset %0d round %0d", offset, round);
+        write = random_set_write(llr_key_t'($urandom()));
+        index = {write.key, 3'($urandom())};
+        write.mask[index[2:0]] = 1'b1;
+        write.set[index[2:0]] = llr_t'(round == 0 ? 7 : -7 - int'(round));
+        $display("[%0d] %s", cycle, name);
+        llr_race_once(name, index, offset, LlrDataW'(round == 0 ? 3 : 12 + round), write, 1'b1);
+      end
+    end
+
+    $display("[%0d] llr_race: entry masked off, then profile not allowed", cycle);
+    write = random_set_write(llr_key_t'($urandom()));
+    index = {write.key, 3'($urandom())};
+    write.mask[index[2:0]] = 1'b0;
+    llr_race_once("llr_race masked entry", index, 0, LlrDataW'(9), write, 1'b1);
+    write = random_set_write(llr_key_t'($urandom()));
+    index = {write.key, 3'($urandom())};
+    write.mask[index[2:0]] = 1'b1;
+    llr_race_once("llr_race not allowed", index, 1, LlrDataW'(10), write, 1'b0);
+  endtask
 
 endmodule
