@@ -528,8 +528,8 @@ a closing line with no failed check and no assertion error in its log.
      - ``widths``, ``wide``, ``crc_retry``, ``two_fail``, ``queued``, ``rebuild_crc``, ``file``, ``reset_mid``, ``random``, ``backpressure``, and the member path through the intake and the post-decode check
      - Rebuilt payloads against a model of the rebuild rule and against the job's own payload, odd and even widths, members in turns, a failed member payload leaving no trace, aborts and the drain before the next stripe
    * - ``dv/profile`` (four map ports at 256 lanes, two at 128)
-     - ``list``, ``share``, ``llr``, ``reset``, ``map``, ``map_ports``, ``enc_rules``, ``enc_shapes``, ``enc_life``, ``enc_acquire``, ``enc_race``, ``stray_entry``
-     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged. ``map_ports`` keeps every map port requesting and fails when a fetch starts while another runs or a port waits for more than one grant of each other port. A model of the load window and of both acquire clients follows the unit edge by edge: every window answer, error log entry, acquire answer and use count is checked against it, and its encodable bit comes from the whole entry list at COMMIT. ``enc_rules`` breaks each rule of the parity structure on its own (``mb`` of 1 and 2, the third circulant of column ``kb`` missing or doubled, row 0 or the last row missing, shifts a that differ, the odd shift in row 0 or the last row, a second circulant in row 0 or the last row of column ``kb``, which the load refuses, a dual-diagonal circulant shifted, moved or missing, an extra circulant in the first, a random and the last dual-diagonal column). ``enc_shapes`` commits encodable profiles with ``mb`` = 3, r = 1 and r = ``mb`` - 2, Z = 32 and Z = 256 (refused at 128 lanes), ``kb`` = 140 of payload degree 4, a dense payload and random shapes, and fetches their maps and lists. ``enc_life`` follows the bit across OPEN, COMMIT, ABORT, refused OPEN and COMMIT, a failed load and reset in mid-load, with acquires in the first cycle after reset. ``enc_acquire`` runs random acquires and releases of both clients with reloads and reads of ``PROF_VALID`` and ``PROF_ENCODABLE``, requires cycles with both acquires and with both releases on one profile, holds 264 read and 64 program uses of one profile, and checks every count back at zero. ``enc_race`` presents acquires from three cycles before to three after an OPEN and from two before to two after a COMMIT, and checks both acquire ports held off while a command is served. ``stray_entry`` writes ``PROF_ENTRY`` with no load open after reset, after a COMMIT, after the ABORT of a failed load, after an OPEN refused as busy and in the first cycle after a reset that cut a failed load short. Each entry must be refused with its ``ErrProfileState`` entry, and ``PROF_STATUS`` must keep the last load's profile and count with the open and failed bits clear. The next load must then count its own entries from zero and commit
+     - ``list``, ``share``, ``llr``, ``reset``, ``map``, ``map_ports``, ``enc_rules``, ``enc_shapes``, ``enc_life``, ``enc_acquire``, ``enc_race``, ``stray_entry``, ``llr_write``, ``llr_race``
+     - Circulant list beats, column map beats and LLR sets against the loaded entries, a dense profile, fetches during loads and aborts. ``map`` holds the map port for 1 and 12 cycles after each request, so that beats arrive while the port holds its output, and checks that a held beat stays unchanged. ``map_ports`` keeps every map port requesting and fails when a fetch starts while another runs or a port waits for more than one grant of each other port. A model of the load window and of both acquire clients follows the unit edge by edge: every window answer, error log entry, acquire answer and use count is checked against it, and its encodable bit comes from the whole entry list at COMMIT. ``enc_rules`` breaks each rule of the parity structure on its own (``mb`` of 1 and 2, the third circulant of column ``kb`` missing or doubled, row 0 or the last row missing, shifts a that differ, the odd shift in row 0 or the last row, a second circulant in row 0 or the last row of column ``kb``, which the load refuses, a dual-diagonal circulant shifted, moved or missing, an extra circulant in the first, a random and the last dual-diagonal column). ``enc_shapes`` commits encodable profiles with ``mb`` = 3, r = 1 and r = ``mb`` - 2, Z = 32 and Z = 256 (refused at 128 lanes), ``kb`` = 140 of payload degree 4, a dense payload and random shapes, and fetches their maps and lists. ``enc_life`` follows the bit across OPEN, COMMIT, ABORT, refused OPEN and COMMIT, a failed load and reset in mid-load, with acquires in the first cycle after reset. ``enc_acquire`` runs random acquires and releases of both clients with reloads and reads of ``PROF_VALID`` and ``PROF_ENCODABLE``, requires cycles with both acquires and with both releases on one profile, holds 264 read and 64 program uses of one profile, and checks every count back at zero. ``enc_race`` presents acquires from three cycles before to three after an OPEN and from two before to two after a COMMIT, and checks both acquire ports held off while a command is served. ``stray_entry`` writes ``PROF_ENTRY`` with no load open after reset, after a COMMIT, after the ABORT of a failed load, after an OPEN refused as busy and in the first cycle after a reset that cut a failed load short. Each entry must be refused with its ``ErrProfileState`` entry, and ``PROF_STATUS`` must keep the last load's profile and count with the open and failed bits clear. The next load must then count its own entries from zero and commit. ``llr_write`` drives the adaptation unit's set write port with entry masks, beside ``LLR_DATA`` accesses and the soft decoder's set reads. ``llr_race`` brings an ``LLR_DATA`` write and a set write of one entry to the table from two cycles before to three after each other: the later one must stand, and in the same cycle the register write goes first. It also writes an entry outside the set write's mask and a profile whose mask bit is clear
    * - ``dv/regs``
      - Header check and register testbench on both builds
      - The C header against the RTL's addresses and enum values, and the program path's registers, fields and codes against the specification's figures. Every register's reset value, read-back and refusals, writes to ``PROF_STATUS``, ``PROF_VALID`` and ``PROF_ENCODABLE`` refused, ``PROF_ENCODABLE`` of an encodable and a non-encodable load through the register file, unmapped addresses around the new registers (0x058, 0x05C, 0x36C, 0x372, 0x37C, 0x380). The statistics counters, ``STAT_PROG_CPL`` included, per event, at random, to saturation and across ``STAT_CLEAR``. The error log takes all eight sources in one cycle in order, the encoder sixth and the register file's own entry last, and keeps only the first three when it has room for three
@@ -676,7 +676,7 @@ hold random values. Soft indices follow a channel of the test's noise, or the
 two extreme shapes that ``clip`` and ``saturation`` need.
 
 Each converged frame gets its verdict 8 to a few thousand cycles after its
-last payload beat (5 in ``collide``), in random order among the verdicts that
+last payload beat (5 in ``collide``, 4 in ``verdict_gap``), in random order among the verdicts that
 are due, and verdicts of contexts without an entry are mixed in. A context is
 used again only after its verdict, and only once the model holds no entry of
 it, because recovery takes far longer than an add waits before it dispatches
@@ -767,6 +767,10 @@ which the bins are free.
      - A clear or a disable in the cycle of a dispatch, a result, a first payload beat or a verdict, or one to five cycles after it, on frames whose every add starts an update
    * - ``stat_timing``
      - Adds, drops, updates and a clear, with the cycle of every add and update start and of ``UPDATE`` checked
+   * - ``rule_values``
+     - Seven updates whose values were worked out by hand from the update rule, apart from the model: rounding of halves, both clip limits, gains 0 and 255, a minimum count that keeps some indices, an index with no bits, three strobes, payloads of only zeros or only ones, and the halved and cleared counts read back
+   * - ``verdict_gap``
+     - Verdicts exactly four cycles after the last payload beat, the nearest that the port contract allows, then four verdicts in consecutive cycles with the queue full and a counted frame waiting for the credit
 
 A test named in ``dv/adapt/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason. The list is empty.
