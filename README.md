@@ -370,6 +370,20 @@ found by a probe or a review, with its reason.
   and the unit asserts that its verdict never comes sooner. The post-decode
   check sends a verdict only after the last write response of the payload,
   which is always later in the tests, but no proof covers it.
+- A frame's counts reach its queue entry four cycles after its last payload
+  beat, and post-decode's quickest verdict comes exactly four cycles after
+  it (write queue, write response, response queue, verdict register), so
+  the port contract has no cycle of margin. The unit asserts it
+  (`counts_before_verdict_a`), the unit test `verdict_gap` runs at that
+  limit, and the top-level tests saw six cycles at the least. A verdict one
+  cycle sooner would add the previous frame's counts of its entry.
+- The update rule takes its class totals from the decoded payload, so
+  payloads of only zeros or only ones lean every index towards the other
+  value (h_i = 1,000 and T = 4,096 give d_i = -33, which is -2 at a gain of
+  1.0). Nothing in the block scrambles the data, so the rule is sound only
+  for scrambled payloads, as the specification's update rule section says.
+  A minimum of each class before an update writes would remove this, and
+  is not built.
 - The frame tag of the adaptation unit is the context alone, without the
   read sequence number, because the post-decode verdict carries only the
   context and no context has two soft frames between dispatch and verdict.
