@@ -218,6 +218,7 @@ package ks_ref_pkg;
   ref_stripe_hook stripe_hook;
 
   ref_job jobs[int];
+  int unsigned live_count = 0;
   ref_job job_of_row[int];
   ref_job job_of_line[longint unsigned];
   ref_job ctx_job[int];
@@ -343,6 +344,7 @@ package ks_ref_pkg;
   function automatic void init();
     reset_settings();
     jobs.delete();
+    live_count = 0;
     job_of_row.delete();
     job_of_line.delete();
     ctx_job.delete();
@@ -570,6 +572,7 @@ package ks_ref_pkg;
             int'(d.tag)
         ) && !jobs[int'(d.tag)].completed && !jobs[int'(d.tag)].dropped) begin
       fail($sformatf("test: tag 0x%04x reused while its job is live", d.tag));
+      if (jobs[int'(d.tag)].accepted) live_count--;
     end
     j = new;
     j.id = next_job_id++;
@@ -610,6 +613,7 @@ package ks_ref_pkg;
       return;
     end
     j.accepted = 1;
+    live_count++;
     j.accept_cycle = cycle;
     j.cause = desc_cause(d);
     if (j.cause != DescOk) begin
@@ -1526,6 +1530,7 @@ package ks_ref_pkg;
     foreach (jobs[t]) begin
       if (jobs[t].accepted && !jobs[t].completed) jobs[t].dropped = 1;
     end
+    live_count = 0;
     job_of_row.delete();
     ctx_job.delete();
     ctx_read.delete();
@@ -1768,6 +1773,7 @@ package ks_ref_pkg;
       return;
     end
     j.completed = 1;
+    live_count--;
     j.cpl = c;
     j.cpl_cycle = cycle;
     want = predict(j, c, ok);
@@ -1816,10 +1822,17 @@ package ks_ref_pkg;
     end
   endfunction
 
-  // Count the jobs that were taken and have not completed
+  // Count the jobs that were taken and have not completed. The count is kept as jobs change,
+  // because scanning every job each cycle took a quarter of a read-rate test. A count of zero
+  // is checked by the scan, so that a missed change fails rather than ending a wait early.
   function automatic int unsigned live_jobs();
     int unsigned n = 0;
+    if (live_count > 0) return live_count;
     foreach (jobs[t]) if (jobs[t].accepted && !jobs[t].completed && !jobs[t].dropped) n++;
+    if (n != 0) begin
+      fail($sformatf("ref: %0d jobs live, none counted", n));
+      live_count = n;
+    end
     return n;
   endfunction
 
