@@ -9,11 +9,14 @@ start=$SECONDS
 
 # Suites as name, cores kept busy and command, longest first. The enterprise
 # top level is the longest suite, so it gets half the cores for its build and
-# tests, and the unit suites fill the cores that are left.
+# tests, and the unit suites fill the cores that are left. Its tests run as the
+# tokens of a job pool allow, and every core that a finished suite frees once no
+# suite waits to start is added to the pool.
 half=$((cores / 2 > 1 ? cores / 2 : 1))
 quarter=$((cores / 4 > 1 ? cores / 4 : 1))
+pool=$build/logs/job_pool
 suites=(
-  "top_ent:$half:PARALLEL=$half BUILD_JOBS=$half dv/top/run.sh $build/top_ent ent"
+  "top_ent:$half:JOB_POOL=$pool PARALLEL=$cores BUILD_JOBS=$half dv/top/run.sh $build/top_ent ent"
   "top_cli:$quarter:PARALLEL=$quarter BUILD_JOBS=$quarter dv/top/run.sh $build/top_cli cli"
   "soft_dec:$quarter:PARALLEL=$quarter dv/soft_dec/run.sh $build/soft_dec"
   "staging:1:JOBS=1 dv/staging/run.sh $build/staging"
@@ -47,9 +50,24 @@ if ! python3 dv/coverage/check.py stamp "$build"; then
 fi
 rm -f "$build/logs/times.txt" "$build"/logs/*.rc
 
+# Fill the job pool with the enterprise top level's own share, one byte a token
+add_tokens() {
+  (($1 > 0)) || return 0
+  head -c "$1" /dev/zero | tr '\0' t >&"$pool_fd"
+  echo "== $1 cores added to the job pool"
+}
+rm -f "$pool"
+mkfifo "$pool" || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
+exec {pool_fd}<>"$pool"
+add_tokens "$half"
+
 # Start each suite in order once its cores are free
 declare -A suite_cores=()
 busy=0
+pool_user=""
 for entry in "${suites[@]}"; do
   IFS=: read -r name need cmd <<< "$entry"
   while ((busy > 0 && busy + need > cores)); do
@@ -59,9 +77,22 @@ for entry in "${suites[@]}"; do
   done
   run_suite "$name" "$cmd" &
   suite_cores[$!]=$need
+  [[ $name == top_ent ]] && pool_user=$!
   busy=$((busy + need))
 done
+
+# Give the enterprise top-level tests every core that is idle or becomes idle
+add_tokens $((cores - busy))
+while [[ -n $pool_user && -n ${suite_cores[$pool_user]:-} ]]; do
+  done_pid=""
+  wait -n -p done_pid
+  [[ -n $done_pid ]] || break
+  [[ $done_pid != "$pool_user" ]] && add_tokens "${suite_cores[$done_pid]}"
+  unset "suite_cores[$done_pid]"
+done
 wait
+exec {pool_fd}>&-
+rm -f "$pool"
 
 # Total each suite from its closing line
 total_pass=0

@@ -3,11 +3,12 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-usage="usage: [TIMING_CHECK=1] [REUSE_BUILD=1] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
+usage="usage: [TIMING_CHECK=1] [REUSE_BUILD=1] [JOB_POOL=FIFO] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
 build_dir=${1:?$usage}
 build=${2:?$usage}
 shift 2
 parallel=${PARALLEL:-2}
+job_pool=${JOB_POOL:-}
 timing_check=${TIMING_CHECK:-0}
 mkdir -p "$build_dir"
 build_dir=$(cd "$build_dir" && pwd)
@@ -184,17 +185,25 @@ else
   echo "== built in $((SECONDS - start)) s"
 fi
 
-# Run the simulation of one entry, writing a digest of every read it makes
+# Run the simulation of one entry, writing a digest of every read it makes and its CPU
+# seconds (user and system) next to the log
 simulate() {
   local seed=$1 test=$2 salt=$3 log=$4
   # Limit each test to 900 s of CPU time, so that a loaded machine cannot fail
   # it, and to an hour of wall clock in case it hangs without running
   (
     ulimit -t 900
-    exec timeout 3600 "$build_dir/obj/tb_top" +test="$test" +seed="$seed" \
+    timeout 3600 "$build_dir/obj/tb_top" +test="$test" +seed="$seed" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 +cases="$root/dv/tests/cases" \
       +timing_salt="$salt" +read_digest="${log%.log}.digest" \
       +verilator+coverage+file+"$build_dir/cov/$(basename "${log%.log}").dat"
+    status=$?
+    # Take the times here, because a pipe would run them in a child of its own
+    times >"${log%.log}.cpu"
+    awk 'NR == 2 { printf "%.1f\n", cpu_seconds($1) + cpu_seconds($2) }
+      function cpu_seconds(t) { split(t, part, "m"); return part[1] * 60 + part[2] }' \
+      "${log%.log}.cpu" >"${log%.log}.cpu.new" && mv "${log%.log}.cpu.new" "${log%.log}.cpu"
+    exit $status
   ) >"$log" 2>&1
   local rc=$?
   [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
@@ -221,16 +230,24 @@ compare_digests() {
     }' "$1" "$2"
 }
 
-# Run one entry and leave its verdict in a file
+# Run one entry and leave its verdict in a file. With a job pool, the entry waits for a
+# token from it and gives the token back when done.
 run_one() {
   local name=$1 seed=$2 test=${3:-$1}
   local log=$build_dir/$name.log
-  local t0=$SECONDS
+  local t0
   local verdict=FAIL
   local note=""
+  local token="" pool_fd cpu
+  if [[ -n $job_pool ]]; then
+    exec {pool_fd}<>"$job_pool"
+    read -r -n 1 -u "$pool_fd" token
+  fi
+  t0=$SECONDS
   if simulate "$seed" "$test" 0 "$log"; then
     verdict=PASS
   fi
+  cpu=$(cat "$build_dir/$name.cpu" 2>/dev/null)
 
   # Run again with other timing, require the same data on every read both runs made and the
   # test to pass both times
@@ -254,13 +271,17 @@ run_one() {
       note="failed with salted timing, see $salted"
     fi
   fi
-  echo "$verdict $((SECONDS - t0))" >"$build_dir/$name.verdict"
+  if [[ -n $job_pool ]]; then
+    printf '%s' "$token" >&"$pool_fd"
+    exec {pool_fd}>&-
+  fi
+  echo "$verdict $((SECONDS - t0)) ${cpu:-?}" >"$build_dir/$name.verdict"
   [[ -z $note ]] && note=$(grep -m1 -E "^ERROR|%Error|Assertion failed|watchdog" "$log" || true)
-  echo "  $name: $verdict in $((SECONDS - t0)) s${note:+  ($note)}"
+  echo "  $name: $verdict in $((SECONDS - t0)) s, ${cpu:-?} s CPU${note:+  ($note)}"
   [[ -f $build_dir/$name.timing ]] && cat "$build_dir/$name.timing"
 }
 export -f simulate compare_digests run_one
-export build_dir root timing_check
+export build_dir root timing_check job_pool
 
 # Start the longest tests first, so that the run does not end on one of them
 longest=(adapt_converge throughput throughput_2 throughput_3 throughput_4 throughput_5 throughput_health
@@ -277,10 +298,14 @@ for entry in "${tests[@]}"; do
   [[ " ${longest[*]} " == *" ${entry%% *} "* ]] || ordered+=("$entry")
 done
 
-echo "== running ${#tests[@]} tests, $parallel at a time"
+if [[ -n $job_pool ]]; then
+  echo "== running ${#tests[@]} tests, up to $parallel at a time as the job pool allows"
+else
+  echo "== running ${#tests[@]} tests, $parallel at a time"
+fi
 rm -rf "$build_dir"/*.verdict "$build_dir/cov"
 mkdir -p "$build_dir/cov"
-rm -f "$build_dir"/*.timing
+rm -f "$build_dir"/*.timing "$build_dir"/*.cpu
 printf '%s\n' "${ordered[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$0" "$1" "$2"'
 
 # Tally, keeping known failures apart
