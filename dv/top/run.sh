@@ -111,6 +111,9 @@ tests=(
 case $build in
   ent)
     define=""
+    # Compile the enterprise model at -O2 rather than the default -Os. Its read-rate tests
+    # then take about a quarter less CPU time, which outweighs the longer compile.
+    compile_opt="OPT_FAST=-O2 OPT_GLOBAL=-O2"
     tests+=("throughput 131" "throughput_2 132 throughput" "throughput_3 231 throughput"
       "throughput_4 331 throughput" "throughput_5 431 throughput"
       "throughput_health 132" "throughput_health_2 131 throughput_health"
@@ -120,6 +123,7 @@ case $build in
     ;;
   cli)
     define="+define+KS_CLIENT"
+    compile_opt=""
     tests+=("adapt_client 242")
     ;;
   *)
@@ -168,6 +172,7 @@ else
   (
     cd "$root" &&
       verilator --binary --timing --assert --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" --timescale 1ps/1ps \
+        ${compile_opt:+-MAKEFLAGS "$compile_opt"} \
         -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
         --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
         -f "$filelist" \
