@@ -288,11 +288,13 @@ run_one() {
 export -f simulate compare_digests run_one
 export build_dir root timing_check job_pool
 
-# Start the longest tests first, so that the run does not end on one of them
-longest=(adapt_converge throughput throughput_2 throughput_3 throughput_4 throughput_5 throughput_health
-  throughput_health_2 throughput_health_3 throughput_health_4 throughput_health_5 throughput_adapt
-  cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
-  release_race stripe_one erased_run soft_interleave correctable)
+# Start the longest tests first, so that the run does not end on one of them. The order is
+# that of their CPU time on the enterprise build.
+longest=(throughput_adapt throughput throughput_4 throughput_health_2 throughput_health_3
+  throughput_5 throughput_3 throughput_health_5 throughput_health throughput_health_4 throughput_2
+  log_saturate soft_rate cpl_backpressure adapt_converge random_mix correctable uncorrectable
+  erased soft_interleave stripe_one stripe_verdicts adapt_race program_reset erased_run write_map
+  reset_mid slot_pressure stripe_stop_decode release_race fairness)
 ordered=()
 for name in "${longest[@]}"; do
   for entry in "${tests[@]}"; do
