@@ -3,11 +3,12 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
-usage="usage: [TIMING_CHECK=1] [REUSE_BUILD=1] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
+usage="usage: [TIMING_CHECK=1] [REUSE_BUILD=1] [JOB_POOL=FIFO] dv/top/run.sh BUILD_DIR ent|cli [TEST...]"
 build_dir=${1:?$usage}
 build=${2:?$usage}
 shift 2
 parallel=${PARALLEL:-2}
+job_pool=${JOB_POOL:-}
 timing_check=${TIMING_CHECK:-0}
 mkdir -p "$build_dir"
 build_dir=$(cd "$build_dir" && pwd)
@@ -110,6 +111,9 @@ tests=(
 case $build in
   ent)
     define=""
+    # Compile the enterprise model at -O2 rather than the default -Os. Its read-rate tests
+    # then take about a quarter less CPU time, which outweighs the longer compile.
+    compile_opt="OPT_FAST=-O2 OPT_GLOBAL=-O2"
     tests+=("throughput 131" "throughput_2 132 throughput" "throughput_3 231 throughput"
       "throughput_4 331 throughput" "throughput_5 431 throughput"
       "throughput_health 132" "throughput_health_2 131 throughput_health"
@@ -119,6 +123,7 @@ case $build in
     ;;
   cli)
     define="+define+KS_CLIENT"
+    compile_opt=""
     tests+=("adapt_client 242")
     ;;
   *)
@@ -167,6 +172,7 @@ else
   (
     cd "$root" &&
       verilator --binary --timing --assert --x-initial unique --x-assign unique -j "${BUILD_JOBS:-2}" --timescale 1ps/1ps \
+        ${compile_opt:+-MAKEFLAGS "$compile_opt"} \
         -Wno-fatal -Wno-lint -Wno-style $define -Irtl/lib -Idv/top \
         --coverage-line --coverage-user dv/coverage/rtl_only.vlt \
         -f "$filelist" \
@@ -184,17 +190,25 @@ else
   echo "== built in $((SECONDS - start)) s"
 fi
 
-# Run the simulation of one entry, writing a digest of every read it makes
+# Run the simulation of one entry, writing a digest of every read it makes and its CPU
+# seconds (user and system) next to the log
 simulate() {
   local seed=$1 test=$2 salt=$3 log=$4
   # Limit each test to 900 s of CPU time, so that a loaded machine cannot fail
   # it, and to an hour of wall clock in case it hangs without running
   (
     ulimit -t 900
-    exec timeout 3600 "$build_dir/obj/tb_top" +test="$test" +seed="$seed" \
+    timeout 3600 "$build_dir/obj/tb_top" +test="$test" +seed="$seed" \
       +verilator+seed+"$seed" +verilator+rand+reset+2 +cases="$root/dv/tests/cases" \
       +timing_salt="$salt" +read_digest="${log%.log}.digest" \
       +verilator+coverage+file+"$build_dir/cov/$(basename "${log%.log}").dat"
+    status=$?
+    # Take the times here, because a pipe would run them in a child of its own
+    times >"${log%.log}.cpu"
+    awk 'NR == 2 { printf "%.1f\n", cpu_seconds($1) + cpu_seconds($2) }
+      function cpu_seconds(t) { split(t, part, "m"); return part[1] * 60 + part[2] }' \
+      "${log%.log}.cpu" >"${log%.log}.cpu.new" && mv "${log%.log}.cpu.new" "${log%.log}.cpu"
+    exit $status
   ) >"$log" 2>&1
   local rc=$?
   [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" &&
@@ -221,16 +235,24 @@ compare_digests() {
     }' "$1" "$2"
 }
 
-# Run one entry and leave its verdict in a file
+# Run one entry and leave its verdict in a file. With a job pool, the entry waits for a
+# token from it and gives the token back when done.
 run_one() {
   local name=$1 seed=$2 test=${3:-$1}
   local log=$build_dir/$name.log
-  local t0=$SECONDS
+  local t0
   local verdict=FAIL
   local note=""
+  local token="" pool_fd cpu
+  if [[ -n $job_pool ]]; then
+    exec {pool_fd}<>"$job_pool"
+    read -r -n 1 -u "$pool_fd" token
+  fi
+  t0=$SECONDS
   if simulate "$seed" "$test" 0 "$log"; then
     verdict=PASS
   fi
+  cpu=$(cat "$build_dir/$name.cpu" 2>/dev/null)
 
   # Run again with other timing, require the same data on every read both runs made and the
   # test to pass both times
@@ -254,19 +276,25 @@ run_one() {
       note="failed with salted timing, see $salted"
     fi
   fi
-  echo "$verdict $((SECONDS - t0))" >"$build_dir/$name.verdict"
+  if [[ -n $job_pool ]]; then
+    printf '%s' "$token" >&"$pool_fd"
+    exec {pool_fd}>&-
+  fi
+  echo "$verdict $((SECONDS - t0)) ${cpu:-?}" >"$build_dir/$name.verdict"
   [[ -z $note ]] && note=$(grep -m1 -E "^ERROR|%Error|Assertion failed|watchdog" "$log" || true)
-  echo "  $name: $verdict in $((SECONDS - t0)) s${note:+  ($note)}"
+  echo "  $name: $verdict in $((SECONDS - t0)) s, ${cpu:-?} s CPU${note:+  ($note)}"
   [[ -f $build_dir/$name.timing ]] && cat "$build_dir/$name.timing"
 }
 export -f simulate compare_digests run_one
-export build_dir root timing_check
+export build_dir root timing_check job_pool
 
-# Start the longest tests first, so that the run does not end on one of them
-longest=(adapt_converge throughput throughput_2 throughput_3 throughput_4 throughput_5 throughput_health
-  throughput_health_2 throughput_health_3 throughput_health_4 throughput_health_5 throughput_adapt
-  cpl_backpressure soft_rate random_mix uncorrectable erased slot_pressure
-  release_race stripe_one erased_run soft_interleave correctable)
+# Start the longest tests first, so that the run does not end on one of them. The order is
+# that of their CPU time on the enterprise build.
+longest=(throughput_adapt throughput throughput_4 throughput_health_2 throughput_health_3
+  throughput_5 throughput_3 throughput_health_5 throughput_health throughput_health_4 throughput_2
+  log_saturate soft_rate cpl_backpressure adapt_converge random_mix correctable uncorrectable
+  erased soft_interleave stripe_one stripe_verdicts adapt_race program_reset erased_run write_map
+  reset_mid slot_pressure stripe_stop_decode release_race fairness)
 ordered=()
 for name in "${longest[@]}"; do
   for entry in "${tests[@]}"; do
@@ -277,10 +305,14 @@ for entry in "${tests[@]}"; do
   [[ " ${longest[*]} " == *" ${entry%% *} "* ]] || ordered+=("$entry")
 done
 
-echo "== running ${#tests[@]} tests, $parallel at a time"
+if [[ -n $job_pool ]]; then
+  echo "== running ${#tests[@]} tests, up to $parallel at a time as the job pool allows"
+else
+  echo "== running ${#tests[@]} tests, $parallel at a time"
+fi
 rm -rf "$build_dir"/*.verdict "$build_dir/cov"
 mkdir -p "$build_dir/cov"
-rm -f "$build_dir"/*.timing
+rm -f "$build_dir"/*.timing "$build_dir"/*.cpu
 printf '%s\n' "${ordered[@]}" | xargs -P "$parallel" -L 1 bash -c 'run_one "$0" "$1" "$2"'
 
 # Tally, keeping known failures apart
