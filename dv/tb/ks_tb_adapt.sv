@@ -112,6 +112,7 @@ module ks_tb_adapt
     bit unsure;
     bit settled;
     bit flushed;
+    longint unsigned sweep_end;
     media_group_t group;
     int unsigned payload_beats;
     int unsigned beats_issued;
@@ -322,6 +323,17 @@ module ks_tb_adapt
     return at >= free_at + DispatchSlack;
   endfunction
 
+  // A frame whose read ended in a sweep is counted when its dispatch comes after the sweep, which
+  // the ports show only when the frame was surely dispatched before the sweep could end
+  function automatic void sweep_end_check(port_frame f);
+    if (f.sweep_end == 0 || f.unsure) return;
+    if (!dispatched_by(f, f.sweep_end)) begin
+      f.unsure = 1;
+      doubt($sformatf("%s ended its read in a sweep and may be dispatched after it", frame_text(f)));
+    end
+    f.sweep_end = 0;
+  endfunction
+
   // A change of a setting that decides whether a waiting frame is counted
   function automatic void counted_change(string what, longint unsigned at, int profile = -1);
     foreach (frames[i]) begin
@@ -345,6 +357,7 @@ module ks_tb_adapt
     sweep = sweep_at(at);
     f.group = cfg.group[f.profile];
     f.counted = cfg.enable && cfg.mask[f.profile] && sweep == 0;
+    f.sweep_end = sweep == 1 && cfg.enable && cfg.mask[f.profile] ? sweep_min : 0;
     if (sweep == 2 && cfg.enable && cfg.mask[f.profile]) begin
       f.unsure = 1;
       doubt($sformatf("%s ends its read at the end of a sweep", frame_text(f)));
@@ -374,6 +387,7 @@ module ks_tb_adapt
 
   // First payload burst: the frame converged and takes a queue entry
   function automatic void payload_started(port_frame f, longint unsigned at);
+    sweep_end_check(f);
     f.state = FramePayload;
     f.settled = 1;
     f.aw_first = at;
@@ -523,6 +537,7 @@ module ks_tb_adapt
     foreach (frames[i]) begin
       port_frame f;
       f = frames[i];
+      if (f.state == FrameWaiting) sweep_end_check(f);
       if (f.state != FrameWaiting || f.errored || !f.counted || f.flushed) continue;
       if (dispatched_by(f, at)) begin
         f.flushed = 1;
@@ -582,6 +597,43 @@ module ks_tb_adapt
     end
   endfunction
 
+  // Whether an update may still be writing its sets or its decay, of one group or of any
+  function automatic bit update_open(longint unsigned at, int group = -1);
+    foreach (updates[i]) begin
+      if (updates[i].last != Never && at > updates[i].last) continue;
+      if (group < 0 || int'(updates[i].key.group) == group) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Whether every frame whose read has ended is known to be dispatched or not, so that a
+  // write of ENABLE, CLEAR or a mask bit of the profile has one outcome
+  function automatic bit dispatch_decided(longint unsigned at, int profile = -1);
+    foreach (frames[i]) begin
+      port_frame f;
+      f = frames[i];
+      if (f.state != FrameWaiting || f.settled || f.errored) continue;
+      if (profile >= 0 && int'(f.profile) != profile) continue;
+      if (!dispatched_by(f, at)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Whether no verdict may meet a write in the cycles around it
+  function automatic bit verdicts_decided(longint unsigned at);
+    foreach (frames[i]) begin
+      if (frames[i].added && (frames[i].c_cycle == 0 || at <= frames[i].c_cycle + AddSettle))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Whether a host soft read has been requested and has not ended
+  function automatic bit read_open();
+    foreach (frames[i]) if (frames[i].state == FrameLoading) return 1;
+    return 0;
+  endfunction
+
   function automatic void on_write(logic [ApbAddrW-1:0] addr, logic [31:0] data,
                                    longint unsigned at);
     case (addr)
@@ -595,7 +647,10 @@ module ks_tb_adapt
         fell = cfg.enable && !data[0];
         if (cfg.enable != data[0]) counted_change("ENABLE written", at);
         if (pulse) counted_change("CLEAR written", at);
-        if (cfg.decay_clear != data[2]) start_setting("DECAY", at);
+        if (cfg.decay_clear != data[2]) begin
+          start_setting("DECAY", at);
+          if (update_open(at)) doubt("DECAY written while an update may still decay its key");
+        end
         if (cfg.enable != data[0]) start_setting("ENABLE", at);
         cfg.enable = data[0];
         cfg.decay_clear = data[2];
@@ -887,6 +942,7 @@ module ks_tb_adapt
       FrameLoading, FrameDone: f.state = FrameDone;
       FrameWaiting: begin
         // No payload: the frame did not converge
+        sweep_end_check(f);
         f.state = FrameDone;
         frames_not_converged++;
         if (!f.flushed) begin

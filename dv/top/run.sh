@@ -105,6 +105,9 @@ tests=(
   "adapt_reset 228"
   "adapt_converge 240"
   "adapt_stripe 241"
+  "adapt_random 221"
+  "adapt_reset_traffic 223"
+  "adapt_window_edges 229"
 )
 
 case $build in

@@ -364,7 +364,9 @@ class adapt_flow_tests extends adapt_tests;
   // Run frames one at a time until one updates the key, and work out the set it must write from
   // the bins read just before that frame
   static task frames_to_update(input int key, input bit seven, input int loaded[8],
-                               input string what, output int want[8]);
+                               input string what, output int want[8], input int number = 1,
+                               input string name = "z32", input int gain = ConvergeGain,
+                               input int min_count = 16, input int die = DieSoft);
     int frames;
     longint unsigned updates_before;
     ks_ref_adapt_pkg::adapt_line_t line;
@@ -375,7 +377,7 @@ class adapt_flow_tests extends adapt_tests;
     while (u_adapt.update_count == updates_before && frames < 40) begin
       desc_t d;
       read_line(key, line);
-      d = submit_at(1, "z32", stim_range(1000), DieSoft, new_group(), PageSoft);
+      d = submit_at(number, name, stim_range(1000), die, new_group(), PageSoft);
       wait_tag(d);
       frames++;
       if (u_adapt.update_count != updates_before) begin
@@ -386,7 +388,7 @@ class adapt_flow_tests extends adapt_tests;
     require(u_adapt.update_count == updates_before + 1, $sformatf(
             "%s: one update after %0d frames", what, frames));
     require(u_adapt.update_keys[$] == key, $sformatf("%s: update of key 0x%02x", what, key));
-    ks_ref_adapt_pkg::update_values(line, seven, ConvergeGain, 16, values, written);
+    ks_ref_adapt_pkg::update_values(line, seven, gain, min_count, values, written);
     for (int i = 0; i < 8; i++) want[i] = written[i] ? int'(values[i]) : loaded[i];
     wait_quiet(what);
     note($sformatf(

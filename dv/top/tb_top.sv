@@ -1032,6 +1032,7 @@ module tb_top;
   `include "tb_health_tests.svh"
   `include "tb_adapt_tests.svh"
   `include "tb_adapt_flow_tests.svh"
+  `include "tb_adapt_more_tests.svh"
 
   // Keep the log from overflowing during long runs
   initial begin
@@ -1155,6 +1156,10 @@ module tb_top;
   `KS_RUN_TEST(adapt_flow_tests, adapt_converge)
   `KS_RUN_TEST(adapt_flow_tests, adapt_stripe)
   `KS_RUN_TEST(adapt_flow_tests, adapt_client)
+
+  `KS_RUN_TEST(adapt_more_tests, adapt_random)
+  `KS_RUN_TEST(adapt_more_tests, adapt_reset_traffic)
+  `KS_RUN_TEST(adapt_more_tests, adapt_window_edges)
 
   `undef KS_RUN_TEST
 
