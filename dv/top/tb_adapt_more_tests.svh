@@ -4,7 +4,7 @@ class adapt_more_tests extends adapt_flow_tests;
 
   // Random test: rounds of soft traffic, each followed by a full check in a quiet block
   localparam int RandomRounds = 5;
-  localparam int RandomFrames = 24;
+  localparam int RandomFrames = 30;
 
   // A soft read requested after a clear ends after the clear's sweep
   localparam int RandomLatencyMin = 500;
@@ -121,23 +121,23 @@ class adapt_more_tests extends adapt_flow_tests;
     enable = u_adapt.cfg.enable;
     decay  = u_adapt.cfg.decay_clear;
     pick   = $urandom_range(99);
-    if (!enable && pick >= 20) pick = 10;
-    if (pick < 6) begin
+    if (!enable) pick = 5;
+    if (pick < 3) begin
       gated_write("clear", RegAdaptCtrl, ctrl_word(enable, 1, decay), done);
       if (done) wait_adapt_sweep("adapt_random clear");
-    end else if (pick < 18) begin
+    end else if (pick < 9) begin
       gated_write("enable", RegAdaptCtrl, ctrl_word(!enable, 0, decay), done);
-    end else if (pick < 26) begin
+    end else if (pick < 17) begin
       gated_write("decay", RegAdaptCtrl, ctrl_word(enable, 0, !decay), done);
-    end else if (pick < 36) begin
-      gated_write("window", RegAdaptWindow, 32'($urandom_range(14, 12)), done);
-    end else if (pick < 46) begin
+    end else if (pick < 27) begin
+      gated_write("window", RegAdaptWindow, 32'($urandom_range(13, 12)), done);
+    end else if (pick < 37) begin
       gated_write("gain", RegAdaptGain, 32'($urandom_range(255, 4)), done);
-    end else if (pick < 54) begin
+    end else if (pick < 45) begin
       gated_write("min", RegAdaptMin, 32'($urandom_range(400)), done);
-    end else if (pick < 66) begin
+    end else if (pick < 57) begin
       logic [15:0] mask;
-      mask = 16'(2 * $urandom_range(3));
+      mask = $urandom_range(1) ? 16'h0006 : 16'(2 * $urandom_range(2, 1));
       if (mask == u_adapt.cfg.mask) mask = mask ^ 16'h0002;
       gated_write("mask", RegAdaptMask, {16'b0, mask}, done, mask);
     end else if (pick < 80) begin
@@ -214,7 +214,7 @@ class adapt_more_tests extends adapt_flow_tests;
         end
         begin
           while (!traffic_done) begin
-            repeat ($urandom_range(2500, 200)) @(posedge clk);
+            repeat ($urandom_range(4000, 500)) @(posedge clk);
             random_action();
           end
         end
@@ -409,6 +409,9 @@ class adapt_more_tests extends adapt_flow_tests;
     load_profile(DenseProfile, get_profile("dense_z32"));
     default_llr(DenseProfile);
     key = key_of(0, PageSoft, 0, 1);
+
+    // Lower the erased threshold below the zeros of a 448-bit plane
+    reg_write(RegErasedThresh, 32'h30);
 
     // Values outside 12 to 22 are refused and change nothing, reserved bits are ignored
     reg_write(RegAdaptWindow, 32'd12);
