@@ -16,8 +16,8 @@ class adapt_more_tests extends adapt_flow_tests;
   localparam int DenseProfile = 2;
   localparam int DenseBits = 256;
 
-  // Raw BER at which the middle soft indices of a key stay rare
-  localparam real QuietBer = 0.002;
+  // Raw BER at which the middle soft indices of a key stay empty
+  localparam real QuietBer = 0.00001;
 
   localparam int MinLargest = 20'hFFFFF;
 
@@ -122,12 +122,12 @@ class adapt_more_tests extends adapt_flow_tests;
     decay  = u_adapt.cfg.decay_clear;
     pick   = $urandom_range(99);
     if (!enable) pick = 5;
-    if (pick < 3) begin
+    if (pick < 7) begin
       gated_write("clear", RegAdaptCtrl, ctrl_word(enable, 1, decay), done);
       if (done) wait_adapt_sweep("adapt_random clear");
-    end else if (pick < 9) begin
+    end else if (pick < 13) begin
       gated_write("enable", RegAdaptCtrl, ctrl_word(!enable, 0, decay), done);
-    end else if (pick < 17) begin
+    end else if (pick < 20) begin
       gated_write("decay", RegAdaptCtrl, ctrl_word(enable, 0, !decay), done);
     end else if (pick < 27) begin
       gated_write("window", RegAdaptWindow, 32'($urandom_range(13, 12)), done);
@@ -229,6 +229,9 @@ class adapt_more_tests extends adapt_flow_tests;
     require(u_adapt.update_count >= 4, "updates during the random run");
     require(u_adapt.model.frames_added >= 20, "frames added during the random run");
     require(u_adapt.model.frames_dropped >= 1, "frames dropped during the random run");
+    note($sformatf("adapt_random: %0d soft reads requested inside an update window",
+                   u_adapt.window_frames));
+    require(u_adapt.window_frames >= 1, "soft reads inside an update window");
     require(actions_busy.exists("clear") && actions_busy.exists("enable") &&
             actions_busy.exists("mask") && actions_busy.exists("decay") &&
             actions_busy.exists("window") && actions_busy.exists("gain"),
@@ -476,6 +479,7 @@ class adapt_more_tests extends adapt_flow_tests;
       for (int i = 0; i < 8; i++) if (line.bits[i] == 0) empty++;
       note($sformatf("adapt_window_edges: %0d indices hold no bit after the decay at minimum 0",
                      empty));
+      require(empty >= 1, "an index with at most one bit is written at minimum count 0");
     end
 
     // The largest minimum keeps every entry, while the update is still counted and decays
