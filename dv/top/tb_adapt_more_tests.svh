@@ -320,7 +320,7 @@ class adapt_more_tests extends adapt_flow_tests;
         for (int i = 0; i < 60 && !stop_traffic; i++) begin
           void'(soft_job(1, i % 2 ? DieSoft : DieSoftB, $urandom_range(3) == 0 ? PageRetry :
                          PageSoft));
-          repeat ($urandom_range(1500, 300)) @(posedge clk);
+          repeat ($urandom_range(900, 100)) @(posedge clk);
         end
       end
     join_none
@@ -342,12 +342,12 @@ class adapt_more_tests extends adapt_flow_tests;
     seen = 0;
     while (!seen && cycle - start < 600_000) begin
       reg_read(RegAdaptStatus, status);
-      seen = status[1] && u_desc.queued() == 0 && u_adapt.frames_open() > 0;
+      seen = status[1] && u_desc.queued() == 0 && u_adapt.frames_open() > 1;
     end
     stop_traffic = 1;
     require(seen, "an update runs with frames open before the first reset");
-    note($sformatf("adapt_reset_traffic: reset with the update running, %0d soft frames open",
-                   u_adapt.frames_open()));
+    note($sformatf("adapt_reset_traffic: reset with the update running, %0d soft frames open, %0d reads in flight",
+                   u_adapt.frames_open(), u_chan.in_flight()));
     reset_with_access("adapt_reset_traffic update");
     wait_jobs(QuietLimit, "adapt_reset_traffic after the first reset");
     fresh_adaptation("adapt_reset_traffic update");
@@ -359,7 +359,7 @@ class adapt_more_tests extends adapt_flow_tests;
     seen = 0;
     while (!seen && cycle - start < 600_000) begin
       repeat (16) @(posedge clk);
-      if (u_adapt.frames_open() == 0 || u_adapt.model.frames_added == 0 || u_desc.queued() != 0)
+      if (u_adapt.frames_open() < 2 || u_adapt.model.frames_added == 0 || u_desc.queued() != 0)
         continue;
       if (!action_decided("clear", '0)) continue;
       freeze(beat_percent);
@@ -373,8 +373,8 @@ class adapt_more_tests extends adapt_flow_tests;
     end
     stop_traffic = 1;
     require(seen, "SWEEP reads 1 after a clear with frames open");
-    note($sformatf("adapt_reset_traffic: reset during the sweep, %0d soft frames open",
-                   u_adapt.frames_open()));
+    note($sformatf("adapt_reset_traffic: reset during the sweep, %0d soft frames open, %0d reads in flight",
+                   u_adapt.frames_open(), u_chan.in_flight()));
     reset_with_access("adapt_reset_traffic sweep");
     wait_jobs(QuietLimit, "adapt_reset_traffic after the second reset");
     fresh_adaptation("adapt_reset_traffic sweep");
