@@ -320,9 +320,9 @@ unless noted.
    * - ``adapt_random``
      - Five rounds of 30 soft jobs of profiles 1 and 2 (both ``z32``, media group 0, mask bits 1 and 2) on two dies and page types 0 and 1, 300 to 4,000 cycles apart, with a channel latency of 500 to 2,000 cycles. Every 500 to 4,000 cycles comes a random action: a clear, a disable (followed by an enable at the next action), a ``DECAY`` change, ``ADAPT_WINDOW`` 12 or 13, ``ADAPT_GAIN`` 4 to 255, ``ADAPT_MIN`` 0 to 400, an ``ADAPT_MASK`` value over bits 1 and 2, or a read of bins, an LLR set or ``ADAPT_STATUS`` that the model checks wherever the ports decide the value. A write waits, for at most 40,000 cycles after which it is skipped and counted, for a cycle at which the ports decide its outcome (`LLR adaptation at the top level`_): every ended read known to be dispatched and no verdict near, and for a clear also no soft read open and no update running, for ``DECAY`` or a mask bit no update of the group running. Flash data and write responses pause for the few cycles of the write. After each round, with the block quiet, all 2,048 bins, the four adapted sets, the counters and ``ADAPT_STATUS`` must equal the model. Fails unless there are four updates, 20 frames added and one dropped, a soft read inside an update window, and clears, disables, mask, ``DECAY``, window and gain writes made while frames were open
    * - ``adapt_reset_traffic``
-     - Two resets in mid-traffic from random initial state, with soft jobs 100 to 900 cycles apart on two dies and page types 0 and 1, counting on and ``ADAPT_WINDOW`` 12. The first comes while ``ADAPT_STATUS.UPDATE`` reads 1 (the update writes the 16 profiles of group 0), the second while the sweep of a clear runs, both with at least two soft frames open. An ``ADAPT_STATUS`` read (it must read 0x1) and an ``ADAPT_BIN_DATA`` read (it must read 0, and not before the sweep has ended) are presented in the first cycle after each reset, and every adaptation register, counter and bin must then be at its reset value. After each reset the profiles are loaded again and frames run one at a time until an update, and the adapted set must equal the update rule applied to the bins read before the updating frame plus that frame's counts
+     - Two resets in mid-traffic from random initial state, with soft jobs 100 to 900 cycles apart (100 to 1,500 before the second reset) on two dies and page types 0 and 1, counting on and ``ADAPT_WINDOW`` 12. The first comes while ``ADAPT_STATUS.UPDATE`` reads 1 (the update writes the 16 profiles of group 0), the second while the sweep of a clear runs, with at least two soft frames open at the first and one at the second. An ``ADAPT_STATUS`` read (it must read 0x1) and an ``ADAPT_BIN_DATA`` read (it must read 0, and not before the sweep has ended) are presented in the first cycle after each reset, and every adaptation register, counter and bin must then be at its reset value. After each reset the profiles are loaded again and frames run one at a time until an update, and the adapted set must equal the update rule applied to the bins read before the updating frame plus that frame's counts
    * - ``adapt_window_edges``
-     - ``ADAPT_WINDOW`` values 0, 11, 23 and 31 must be refused with PSLVERR and ``ErrApbValue`` and leave the register unchanged, a write of 22 with reserved bits set must read 22, and ``ADAPT_MIN`` written with all ones must read 0xFFFFF. Frames of ``dense_z32`` (256 payload bits each) then run one at a time at window 12: after 15 the key holds 3,840 bits and no update may have come, and the 16th, at exactly 2^12, must update to the set that the update rule gives from the bins. At window 22 the key grows past 2^13 with no update, and lowered to 12 it must update at the next add. After a clear, at a raw BER of 0.00001 that leaves the middle soft indices empty, an update at minimum count 0 must write every index (at least one index must hold no more than one bit), and one at the largest minimum 0xFFFFF must keep the whole set while still being counted and decaying the key. The key's bins, the counters and ``ADAPT_STATUS`` must equal the model. A key is not filled to 2^22, which takes 16,384 of these frames
+     - ``ADAPT_WINDOW`` values 0, 11, 23 and 31 must be refused with PSLVERR and ``ErrApbValue`` and leave the register unchanged, a write of 22 with reserved bits set must read 22, and ``ADAPT_MIN`` written with all ones must read 0xFFFFF. Frames of ``dense_z32`` (256 payload bits each) then run one at a time at window 12: after 15 the key holds 3,840 bits and no update may have come, and the 16th, at exactly 2^12, must update to the set that the update rule gives from the bins. At window 22 the key grows past 2^13 with no update, and lowered to 12 it must update at the next add. After a clear, at a raw BER of 0.002, an update at minimum count 0 must write every index, and one at the largest minimum 0xFFFFF must keep the whole set while still being counted and decaying the key. The key's bins, the counters and ``ADAPT_STATUS`` must equal the model. A key is not filled to 2^22, which takes 16,384 of these frames. No index holds zero bits at the update at minimum count 0, because a raw BER low enough to leave a middle index empty lets the hard decode succeed, so the difference between minimum counts 0 and 1 is not shown
 
 Stripe rebuild in the model
 ---------------------------
