@@ -295,6 +295,7 @@ insertion delay:
 | Unit | Commit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|---|
 | Recovery event pipeline (`ks_recovery_core`, 20 contexts) | 63e2a54 | 18,785 | 20,664 of 20,664 | 0 | +17.9 / +610.8 ps | +61.9 / +2.3 ps | pass |
+| Recovery event pipeline (`ks_recovery_core`, 20 contexts), with the health taps | 12d6784 | 18,571 | 20,446 of 20,446 | 0 | +16.2 / +638.4 ps | +48.8 / +9.2 ps | pass |
 | Post-decode, full size | 1e5e292 | 24,692 | 26,123 of 26,123 | 0 | +460.1 / +1,092.0 ps | +68.0 / +30.7 ps | pass |
 | Post-decode, full size, with the health taps | 12d6784 | 26,016 | 27,467 of 27,467 | 0 | +389.1 / +1,060.3 ps | +60.2 / +26.7 ps | pass |
 | Stripe, full size | 10b536e | 20,698 | 21,724 of 21,724 | 0 | +578.3 / +1,197.3 ps | +81.4 / +14.1 ps | pass |

@@ -299,6 +299,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | Unit | Commit | Cells | Macros | Area (um2) | Die (um2) | Routed nets | Router DRC | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `recovery_core_16` | 63e2a54 | 18,785 | 10 | 3,343.3 | 8,642.5 | 20,664 of 20,664 | 0 | +17.9 / 0.0 | +61.9 / 0.0 | +610.8 / 0.0 | +2.3 / 0.0 | pass |
+| `recovery_core_16`, with the health taps | 12d6784 | 18,571 | 10 | 3,335.5 | 8,609.2 | 20,446 of 20,446 | 0 | +16.2 / 0.0 | +48.8 / 0.0 | +638.4 / 0.0 | +9.2 / 0.0 | pass |
 | `postdec` | 1e5e292 | 24,692 | 0 | 3,428.4 | 7,888.6 | 26,123 of 26,123 | 0 | +460.1 / 0.0 | +68.0 / 0.0 | +1,092.0 / 0.0 | +30.7 / 0.0 | pass |
 | `postdec`, with the health taps | 12d6784 | 26,016 | 0 | 3,641.3 | 8,363.3 | 27,467 of 27,467 | 0 | +389.1 / 0.0 | +60.2 / 0.0 | +1,060.3 / 0.0 | +26.7 / 0.0 | pass |
 | `stripe` | 10b536e | 20,698 | 8 | 10,220.4 | 26,447.9 | 21,724 of 21,724 | 0 | +578.3 / 0.0 | +81.4 / 0.0 | +1,197.3 / 0.0 | +14.1 / 0.0 | pass |
@@ -327,6 +328,10 @@ the CRC's beat term register, and its worst hold path lies between two
 completion flags. It took 103 minutes, 28 of them before detailed routing, and its
 router peaked at 8.2 GB after four iterations of detailed routing (5,939,
 764, 488 and 10 violations, then none).
+The event pipeline with the health taps (12d6784) has the same worst paths:
+setup at WC from `rec_cfg_i` into `s2_entry_q` (+16.2 ps), hold at BC from
+`s2_entry_q` into the context RAM (+9.2 ps). It took 40 minutes on 4 cores,
+and its router peaked at about 6.9 GB.
 The tracker on the shared banked line memory (`rtl/lib/ks_ram_banked.sv`,
 12d6784) passes on its first attempt. Its worst setup path at WC runs from
 the settings input (`cfg_i`) into the erase queue entry (`erase_entry_q`),
