@@ -221,4 +221,4 @@ both builds.
      - Frames A and B share a key, and A's verdict starts an update while B waits for the soft decoder. Whether B fetches the old or the new set depends on internal timing, and so do its iterations and perhaps its status.
      - medium
      - Set writes come within a stated window after the write response that completes the verdict, and the specification lets a frame whose set fetch may fall in that window use either set. The reference model accepts either outcome there, and directed tests keep their frames out of the window.
-     - ``adapt_race`` (80 soft jobs of two keys during updates), and the directed tests, which run their frames one at a time
+     - ``adapt_race`` (80 soft jobs of two keys during updates), ``adapt_random`` (150 soft jobs with clears, disables and setting writes, a soft read inside an update window), and the directed tests, which run their frames one at a time

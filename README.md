@@ -358,8 +358,8 @@ found by a probe or a review, with its reason.
   its cells, and no reduced size was laid out either.
 - The whole builds were synthesized with the monitor (version 1.2) but not
   with the LLR adaptation unit, which is synthesized alone. The register
-  file with the adaptation registers was neither synthesized nor laid out
-  again (its rows hold version 1.2), and neither `make gate` nor
+  file with the adaptation registers was synthesized (`make syn-regs`,
+  12d6784) but not laid out again, and neither `make gate` nor
   `make accuracy` was run on the RTL of version 1.3.
 - The adaptation unit's proof (`adapt_queue`) covers its verdict queue
   only. It shows that the queue's room comes back in the cycle after a
@@ -410,8 +410,11 @@ found by a probe or a review, with its reason.
   the first pass of detailed routing, and its router was stopped by the
   kernel at 18 GB. The second attempt's router held about 15 GB, so it
   cannot run beside a build of the top-level testbench on this machine. The
-  register file, post-decode and recovery, which gained the health registers
-  and taps, were synthesized again but not laid out again.
+  monitor on the shared banked line memory (`rtl/lib/ks_ram_banked.sv`) was
+  synthesized (`make syn-health`, 23ada26) but not laid out again. The
+  register file, post-decode, recovery's event pipeline and the tracker on
+  the banked memory were laid out again with the health registers and taps,
+  and each passes.
 - The health table's proof (`health_table`, two sets, k-induction of depth
   4) takes the set memory's read-after-write (`ram_read_a`) as given, because
   the proof cannot name the memory's words, and every health unit run checks
