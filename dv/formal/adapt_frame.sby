@@ -4,7 +4,7 @@
 # buffer is never written while it is read
 [options]
 mode prove
-timeout 120
+timeout 60
 
 [engines]
 abc pdr

@@ -146,7 +146,7 @@ module ks_adapt_frame_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_q <= DecIdle;
-      load_cycles_q <= '0;
+      load_cycles_q <= LoadCountW'(LOAD_CYCLES);
       beat_q <= '0;
     end else begin
       dec_q <= dec_d;
@@ -170,10 +170,9 @@ module ks_adapt_frame_formal
     end
   end
 
-  // Tap rules. Each assumption names the rule of the specification that it
-  // stands for.
+  // Hold the taps to the rules of the specification
   always_comb begin
-    // Contexts 0 to 3, of which HOST_CTX are host contexts
+    // Contexts below 2^CTX_BITS, of which HOST_CTX are host contexts
     assume (disp_i.tag.ctx < ctx_t'(1 << CTX_BITS));
 
     // The decoder takes the next dispatch only after the frame's last

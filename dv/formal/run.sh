@@ -13,7 +13,7 @@ build=$(cd "$build" && pwd)
 
 # Pick the proofs. Start the longest first, so that the run does not end on
 # a long proof started last. Proofs missing from this list run after it.
-longest=(health_table_cover health_table enc_buf adapt_queue soft_dec_read enc_order3 enc_order pool adapt_frame)
+longest=(health_table_cover health_table enc_buf adapt_queue adapt_credit soft_dec_read enc_order3 enc_order pool adapt_frame)
 if [ $# -gt 0 ]; then
   proofs=("$@")
 else
