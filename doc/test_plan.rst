@@ -1577,6 +1577,29 @@ inputs:
   whose passed frame waits for its add, because recovery takes far longer
   than an add waits before that context decodes again. The flush, the add
   ready, the keys and the verdicts' pass bits are free.
+- Adaptation frame tracker: contexts 0 to 3, of which 0 and 1 are host
+  contexts, and ``MAX_Z`` of 4, so the index buffer has three rows. The soft
+  decoder takes a dispatch only while it holds no frame or in the cycle of
+  the frame's last payload beat or failed result. It reports one result a
+  frame, at least eight cycles after the dispatch, and staging rows return
+  only while the frame loads, from eight cycles after the dispatch until
+  before its result. After a converged result the first payload beat comes
+  only after a cycle, from the result handshake on, in which ``credit_o`` was
+  high. The beats carry the frame's context and the same ``bytes``, K is at
+  most one codeword, and ``last`` is set on beat ceil(K / 256) - 1. The
+  settings, the sweep, the flush, the room, the row requests and all data are
+  free.
+- Adaptation credit: the frame tracker, ``ks_adapt_count`` and
+  ``ks_adapt_queue`` connected as in ``ks_adapt``, with contexts 0 to 5, of
+  which 0 to 4 are host contexts, and ``MAX_Z`` of 2. The soft decoder
+  follows the rules above, except that a result may come three cycles after
+  its dispatch and no staging rows return. A context is dispatched only when
+  it has no frame between dispatch and verdict and holds no queue entry,
+  because recovery dispatches a context again far later than a passed frame
+  waits for its add. A converged host frame may get its verdict from four
+  cycles after its last beat, and a context with no frame in the decoder may
+  get verdicts that match no entry. The flush, the add ready, the pass bits
+  and the settings are free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1611,8 +1634,8 @@ frees an entry (a failed verdict, or any verdict of a dropped entry) or an add
 is taken. So every counted frame is added once or dropped once, and the room
 that gives the credit back returns two cycles after the verdict handshake
 that frees an entry, or in the cycle after its add. The frame tracker
-registers the credit from the room one cycle later, which only simulation
-checks. How long a passed frame waits for its add depends on the bins, whose
+registers the credit from the room one cycle later, which ``adapt_frame``
+and ``adapt_credit`` prove. How long a passed frame waits for its add depends on the bins, whose
 ready this proof leaves free.
 
 To close the induction, the adaptation queue harness adds invariants on the
@@ -1621,6 +1644,44 @@ one entry a context, the passed entries in verdict order against the model's
 order, the frame whose counts are still on their way, and the verdict held
 for matching. Like those of the encoder order, they are read with the entry
 arrays as flops and are checked by the proof only.
+
+The frame tracker proof follows the current frame as the counting rules see
+it: not counted, counted without an entry, or holding an entry. ``credit_o``
+must equal the registered value of "the frame is not counted or ``room_i``
+is high", so it is high in the cycle after ``room_i`` is high and whenever
+the frame is not counted. The open and the beats must follow the payload
+beat handshakes by one cycle, the open with the tag and the key formed at
+the dispatch and each beat with min(256, K - 256b) payload bits. ``drop_o``
+must be high exactly in the cycle of a failed result or a flush that meets a
+counted frame without an entry. The harness also counts each frame's opens,
+drops and last beats at the outputs. A counted frame must end once, by a
+drop before its first beat or by its last beat after one open, and a frame
+that is not counted must leave no event. The index buffer must never be
+written while it is read, and is read only within its rows. The script
+deletes the index RAMs, so that their read data is free, and abc pdr closes
+the proof without harness invariants.
+
+The credit proof checks the credit where it matters, at the queue. Every
+open must find a free entry, the frames that the frame tracker and the queue
+drop in a cycle must add up to the counted frames that drop in it, and an
+add must find a passed frame. ``credit_o`` must be high two cycles after an
+entry is freed, which is three cycles after the verdict handshake that frees
+it or two cycles after an add. Note that the credit can fall in mid-payload.
+When a frame's own open takes the last free entry, ``credit_o`` falls two
+cycles after the open while the frame's beats go on. The soft decoder looks
+at the credit only before the first beat, so no payload is held. Because the
+credit lags the opens by two cycles, it depends on the next frame's result
+coming at least three cycles after its dispatch. The proof allows three, and
+a bounded run of the same harness with two overflows the queue 18 cycles
+after reset.
+
+To close the induction, the credit harness adds invariants: the frame
+tracker's state against the decoder and the contexts, every entry against
+its context's state with one entry a context, the passed entries in verdict
+order, the counts on their way against the age of the last beat, and a free
+entry for a counted frame whose credit the decoder has seen. The entry
+arrays are read as flops, as in ``adapt_queue``, and the dispatch rule also
+names them.
 
 The health table proof takes two facts as given. The fill checks of its
 16-entry refresh queue are proved by ``health_queue``, which keeps only those
@@ -1653,7 +1714,13 @@ runs them, four at a time and longest first (111 s for all proofs). Each
 planted fault is a deliberate test bug, applied once by hand to a copy of the
 RTL and never committed, and its proof failed on the property named. For the
 encoder order and adaptation queue proofs, a bounded run of the same harness
-on the faulty copy gave the counterexample.
+on the faulty copy gave the counterexample. For ``adapt_credit`` the bounded
+run left out the invariants and held still the inputs that its fault does
+not need (for example no sweep, no member contexts and only converged
+results), because the full run does not reach the needed depth in minutes.
+``adapt_frame`` and ``adapt_credit`` were measured on d2b0dd7 on the same
+shared machine (load average about 10), alone and as ``make formal`` runs
+them with ``FORMAL_JOBS=2`` (111 s for all proofs).
 
 .. list-table::
    :header-rows: 1
@@ -1773,6 +1840,18 @@ on the faulty copy gave the counterexample.
      - prove, ``smtbmc bitwuzla``, k-induction of depth 4
      - 18 s alone, 35 s four at a time
      - yes: a passed verdict of a dropped entry added (``add_passed_a``, ``add_key_a``), an entry already dropped counted again at a flush or at its failed verdict (``drops_exact_a``), the room registered from the old fill (``room_a``), an entry added in its match cycle also queued for a later add (``add_passed_a``)
+   * - ``adapt_frame``
+     - ``ks_adapt_frame``, contexts 0 to 3 with 2 host contexts, Z up to 4 (three index rows)
+     - ``credit_o`` is the registered value of "not counted or ``room_i``", so it is high in the cycle after ``room_i`` and while the frame is not counted. The open, the beats, the payload bits of each beat and ``drop_o`` follow the tap handshakes and the counting rules. A counted frame ends once, by a drop before its first beat or by its last beat after one open, and a frame that is not counted leaves no event. The index buffer is never written while it is read, and is read only within its rows
+     - prove, ``abc pdr``
+     - 1 s alone, 2 s two at a time
+     - yes: credit registered from the old counted bit (``credit_a``), sweep ignored at dispatch (``credit_uncounted_a``), every beat opening an entry (``open_a``, ``frame_events_a``), open raised in a flush cycle (``frame_end_a``), failed result not dropped (``drop_a``), key from profile 0's group (``open_fields_a``), payload bits off by seven (``beat_bits_a``), index read while loading (``index_exclusive_a``), beat number restarting at 3 (``index_row_a``), credit held low in beat cycles (``credit_room_a``)
+   * - ``adapt_credit``
+     - ``ks_adapt_frame``, ``ks_adapt_count`` and ``ks_adapt_queue``, contexts 0 to 5 with 5 host contexts, Z up to 2
+     - Every open finds a free entry. Each counted frame is dropped once, in the frame tracker or in the queue, and only passed frames are added. ``credit_o`` is high two cycles after an entry is freed
+     - prove, ``smtbmc bitwuzla``, k-induction of depth 4
+     - 12 s alone, 13 s two at a time
+     - yes: room registered from the old fill (``open_free_a``), room one cycle late after a free (``credit_freed_a``), opened frame dropped again by the frame tracker at a flush (``drops_a``), dropped entry counted again at a flush (``drops_a``), passed verdict of a dropped entry added (``add_passed_a``)
 
 Mutants
 -------

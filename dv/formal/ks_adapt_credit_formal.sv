@@ -413,7 +413,7 @@ module ks_adapt_credit_formal
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         if (entry_d[c] == EntryOpen) begin
           entry_d[c] = EntryDropped;
-          drops_due = drops_due + 1'b1;
+          drops_due  = drops_due + 1'b1;
         end else if (entry_d[c] == EntryPassed) begin
           entry_d[c] = EntryNone;
         end
@@ -427,12 +427,12 @@ module ks_adapt_credit_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= 1'b0;
-      entry_q <= '0;
-      passed_q <= '0;
+      entry_q   <= '0;
+      passed_q  <= '0;
     end else begin
       waiting_q <= waiting_d;
-      entry_q <= entry_d;
-      passed_q <= passed_d;
+      entry_q   <= entry_d;
+      passed_q  <= passed_d;
     end
   end
 
@@ -486,7 +486,7 @@ module ks_adapt_credit_formal
   logic counts_ok;
   logic credit_ok;
 
-  assign entry_valid  = u_queue.valid_q;
+  assign entry_valid = u_queue.valid_q;
   assign counting_ctx = entry_ctx[u_queue.counting_q];
   assign counts_due   = u_frame.opened_q || u_frame.beat_last_q || u_count.last_q != '0 ||
       u_count.done_q;
@@ -525,11 +525,9 @@ module ks_adapt_credit_formal
         frame_ok &= c < HOST_CTX;
       end
     end
-    frame_ok &= 32'(last_ctx_q) < NUM_CTX && last_age_q != '0 &&
-        last_age_q <= AgeW'(VerdictCycles);
+    frame_ok &= 32'(last_ctx_q) < NUM_CTX && last_age_q != '0 && last_age_q <= AgeW'(VerdictCycles);
     if (last_age_q != AgeW'(VerdictCycles)) begin
-      frame_ok &= dec_q == DecIdle ||
-          dec_q == DecLoad && 32'(load_cycles_q) <= 32'(last_age_q);
+      frame_ok &= dec_q == DecIdle || dec_q == DecLoad && 32'(load_cycles_q) <= 32'(last_age_q);
     end
   end
 

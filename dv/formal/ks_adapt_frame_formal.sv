@@ -348,7 +348,7 @@ module ks_adapt_frame_formal
   logic previous_ok;
 
   always_comb begin
-    current_d = current_q;
+    current_d  = current_q;
     previous_d = previous_q;
     current_d.drops += EventW'(drop);
     if (dispatched_q) begin
@@ -377,7 +377,7 @@ module ks_adapt_frame_formal
       current_q <= current_d;
       if (disp_valid_i) begin
         previous_q <= current_d;
-        current_q <= '{counted: counted_at_dispatch, default: '0};
+        current_q  <= '{counted: counted_at_dispatch, default: '0};
       end
     end
   end
