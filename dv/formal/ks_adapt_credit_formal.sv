@@ -215,8 +215,8 @@ module ks_adapt_credit_formal
     end
   end
 
-  // Contexts: a frame in the decoder, a host frame waiting for its verdict,
-  // or free. The verdict may come from VerdictCycles after the last beat.
+  // Follow each context from its dispatch to its verdict, which may come
+  // from VerdictCycles after the frame's last beat
   typedef enum logic [1:0] {
     CtxFree    = 2'd0,
     CtxFrame   = 2'd1,
@@ -322,7 +322,7 @@ module ks_adapt_credit_formal
   end
 
   // Shadow of the counted frame without an entry, and of the entry of each
-  // context: open, dropped while it waits for its verdict, or passed
+  // context, which is open, dropped while it waits for its verdict, or passed
   typedef enum logic [1:0] {
     EntryNone    = 2'd0,
     EntryOpen    = 2'd1,

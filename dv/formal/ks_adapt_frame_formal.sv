@@ -300,8 +300,8 @@ module ks_adapt_frame_formal
     end
   end
 
-  // Check the credit: registered from the room and the counted state, so
-  // high in the cycle after the room is, and high for a frame not counted
+  // Check that the credit follows the room one cycle later and stays high
+  // for a frame that is not counted
   credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (credit == credit_q));
 
