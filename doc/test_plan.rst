@@ -1718,9 +1718,9 @@ on the faulty copy gave the counterexample. For ``adapt_credit`` the bounded
 run left out the invariants and held still the inputs that its fault does
 not need (for example no sweep, no member contexts and only converged
 results), because the full run does not reach the needed depth in minutes.
-``adapt_frame`` and ``adapt_credit`` were measured on d2b0dd7 on the same
-shared machine (load average about 10), alone and as ``make formal`` runs
-them with ``FORMAL_JOBS=2`` (111 s for all proofs).
+``adapt_frame`` and ``adapt_credit`` were measured on a77494b on the same
+shared machine (load average 10 to 20), alone and as ``make formal`` runs
+them with ``FORMAL_JOBS=2`` (94 s for all proofs).
 
 .. list-table::
    :header-rows: 1
