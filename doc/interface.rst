@@ -3098,7 +3098,7 @@ handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
    * - ``res_valid_i``, ``res_converged_i``
      - in
      - 1, 1
-     - Tap of the soft decoder's result handshake and its ``converged`` bit
+     - Tap of the soft decoder's result handshake and its ``converged`` bit. A result comes at least three cycles after its frame's dispatch, because the credit of a counted frame is taken from the room of the cycle before (the decoder loads for at least eight cycles)
    * - ``row_valid_i``, ``row_i``
      - in
      - ``adapt_row_t``
