@@ -162,7 +162,7 @@ make lint elab test coverage formal mutants
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, LLR adaptation, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
-| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, the health table with its refresh queue, and the adaptation unit's verdict queue at small sizes |
+| `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, the health table with its refresh queue, and the adaptation unit's verdict queue, frame tracker and payload credit at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
 | `make soft-speed` | The soft decoder's cycles per iteration alone |
 | `make accuracy` | Soft decoder frame errors against a NumPy float model, every frame decoded by the RTL (about an hour on 8 cores, outside CI) |
@@ -209,9 +209,9 @@ targets.
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
 | Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
 | Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.85% of lines, 99.82% of branches; client 99.88%, 99.82%; 125 named cover points hit, on ba622ff with the exclusion list of 5852455 | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 18 of 18 decided: 17 proved unbounded and the health table's cover run reached its 13 covers, in 111 s with four at a time, on ab1978a | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on ba622ff | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.87% of branches; client 99.91%, 99.87%; 125 named cover points hit, on e6b501d | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, in 94 s with two at a time, on a77494b | `make formal` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on e6b501d | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -361,12 +361,17 @@ found by a probe or a review, with its reason.
   file with the adaptation registers was synthesized (`make syn-regs`,
   12d6784) but not laid out again, and neither `make gate` nor
   `make accuracy` was run on the RTL of version 1.3.
-- The adaptation unit's proof (`adapt_queue`) covers its verdict queue
-  only. It shows that the queue's room comes back in the cycle after a
-  verdict or an add frees an entry. The credit that the frame tracker
-  registers from the room is checked in simulation only, and how long a
-  passed frame waits for its add depends on the bins, which the proof
-  leaves free.
+- The adaptation unit's proofs (`adapt_queue`, `adapt_frame` and
+  `adapt_credit`) cover the verdict queue, the frame tracker and the two
+  joined with the counts, but not the bins, and only at small sizes with
+  the index buffer's data left free. The credit comes back two cycles after
+  an entry is freed and every open finds a free entry, because a soft
+  frame's result comes at least three cycles after its dispatch. How long a
+  passed frame waits for its add depends on the bins, which the proofs
+  leave free. The credit can fall in the middle of a counted frame's
+  payload when that frame took the last entry, which the specification
+  allows because the soft decoder reads the credit only at a payload's
+  start.
 - A frame's counts are complete four cycles after its last payload beat,
   and the unit asserts that its verdict never comes sooner. The post-decode
   check sends a verdict only after the last write response of the payload,
