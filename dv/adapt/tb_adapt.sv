@@ -1354,6 +1354,9 @@ module tb_adapt #(
     read_used_keys();
     tb_check(aimed_hits > 100, $sformatf("collide: %0d clears and disables aimed", aimed_hits));
     tb_check(model.updates > 20, "collide: updates made between the aimed clears");
+    tb_check(model.hit_flush_in_delay > 0, $sformatf(
+             "collide: %0d flushes with a verdict of a held entry in the delay stages",
+             model.hit_flush_in_delay));
   endtask
 
   initial begin
@@ -1444,13 +1447,35 @@ module tb_adapt #(
   longint unsigned review_last_beat[MaxCtx];
   longint unsigned review_verdicts[$];
   int unsigned review_gaps[$];
+  adapt_line_t review_counts[MaxCtx];
+  int unsigned review_adds;
+  int unsigned review_foreign;
 
-  // Record the set writes taken, and each verdict's distance from the last
-  // payload beat of its context
+  // Record the set writes taken, each verdict's distance from the last
+  // payload beat of its context, and whether every add carries the counts of
+  // the frame whose verdict passed
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       if (wr_valid && wr_ready) review_writes.push_back(wr);
-      if (pay_valid && pay.last) review_last_beat[pay.ctx] = cycle;
+      if (pay_valid && pay.last) begin
+        review_last_beat[pay.ctx] = cycle;
+        review_counts[pay.ctx] = pay_counts;
+      end
+      if (u_dut.u_queue.add_valid_o && u_dut.u_queue.add_ready_i) begin
+        automatic ctx_t ctx = u_dut.u_queue.tag_q[u_dut.u_queue.add_entry].ctx;
+        automatic frame_counts_t counts = u_dut.u_queue.add_counts_o;
+        review_adds++;
+        for (int i = 0; i < NumSoftIndex; i++) begin
+          if (64'(counts.bits[i]) != review_counts[ctx].bits[i] ||
+              64'(counts.ones[i]) != review_counts[ctx].ones[i]) begin
+            review_foreign++;
+            tb_fail($sformatf("add of context %0d carries counts %0d/%0d of index %0d, expected %0d/%0d",
+                              ctx, counts.bits[i], counts.ones[i], i, review_counts[ctx].bits[i],
+                              review_counts[ctx].ones[i]));
+            break;
+          end
+        end
+      end
       if (verd_valid) begin
         review_verdicts.push_back(cycle);
         if (review_last_beat[verd.tag.ctx] != 0) begin
@@ -1638,18 +1663,23 @@ module tb_adapt #(
     beat_gap = 0;
     verdict_gap = 0;
     verdict_shuffle = 1'b0;
-    verdict_min = 3;
-    verdict_max = 3;
+    verdict_min = 1;
+    verdict_max = 1;
     review_gaps.delete();
+    review_adds = 0;
+    review_foreign = 0;
     send(30);
     drain();
     foreach (review_gaps[i]) begin
       if (i == 0 || review_gaps[i] < shortest) shortest = review_gaps[i];
-      if (review_gaps[i] == 4) at_shortest++;
+      if (review_gaps[i] == 2) at_shortest++;
     end
-    tb_check(shortest == 4 && at_shortest >= 20, $sformatf(
-             "verdict_gap: shortest distance %0d cycles, %0d verdicts at 4", shortest, at_shortest
-             ));
+    $display("verdict_gap: %0d verdicts, shortest distance %0d cycles, %0d at 2, %0d adds checked",
+             review_gaps.size(), shortest, at_shortest, review_adds);
+    tb_check(shortest == 2 && at_shortest >= 20 && model.hit_verdict_margin >= 20, $sformatf(
+             "verdict_gap: shortest distance %0d cycles, %0d verdicts at 2", shortest, at_shortest));
+    tb_check(review_adds >= 15 && review_foreign == 0, $sformatf(
+             "verdict_gap: %0d adds with their own frame's counts", review_adds - review_foreign));
 
     // Hold the verdicts until four entries are held and a fifth frame waits
     verdict_min  = 8;

@@ -2,6 +2,7 @@
 
 module ks_adapt_queue_formal
   import ks_pkg::*;
+  import ks_adapt_pkg::*;
 #(
     parameter int unsigned CTX_BITS = 3,
     parameter bit KEY_CHECK = 1'b1
@@ -83,8 +84,12 @@ module ks_adapt_queue_formal
   logic [HeldW-1:0] passed_q, passed_d;
   logic awaiting_q;
   logic [CTX_BITS-1:0] awaiting_tag_q;
-  logic verd_q;
-  adapt_verdict_t verd_held_q;
+  logic [VerdictStages-1:0] verd_q;
+  adapt_verdict_t [VerdictStages-1:0] verd_held_q;
+  logic [VerdictStages-1:0][CTX_BITS-1:0] stage_tag;
+  logic verd_match_q;
+  logic verd_in_flight;
+  logic open_in_flight;
   logic [AdaptDropW-1:0] drops_due;
   logic [HeldW-1:0] held_q, held_d;
   logic [CTX_BITS-1:0] open_tag;
@@ -96,27 +101,47 @@ module ks_adapt_queue_formal
 
   assign open_tag = open_tag_i.ctx[CTX_BITS-1:0];
   assign verd_tag = verd_i.tag.ctx[CTX_BITS-1:0];
-  assign held_verd_tag = verd_held_q.tag.ctx[CTX_BITS-1:0];
+  assign verd_match_q = verd_q[VerdictStages-1];
+  assign held_verd_tag = stage_tag[VerdictStages-1];
+
+  // Find the verdicts in the stages of the context of a new verdict, and those
+  // of an opening context that would be matched after the open
+  always_comb begin
+    verd_in_flight = 1'b0;
+    open_in_flight = 1'b0;
+    for (int unsigned s = 0; s < VerdictStages; s++) begin
+      stage_tag[s] = verd_held_q[s].tag.ctx[CTX_BITS-1:0];
+      verd_in_flight |= verd_q[s] && stage_tag[s] == verd_tag;
+      open_in_flight |= s + 1 < VerdictStages && verd_q[s] && stage_tag[s] == open_tag;
+    end
+  end
   assign add_taken = add_valid && add_ready_i;
 
   // Drive the taps as ks_adapt does: small contexts, zero counts, one frame
-  // between an open and its counts, an open only into a free entry and never
-  // in a flush cycle, no verdict of a frame before its counts, and no verdict
-  // of a context whose passed frame waits for its add
+  // between an open and its counts, an open only into a free entry, never in
+  // a flush cycle and never while a verdict of its context is in flight, and
+  // one verdict in flight a context, never of a context whose passed frame
+  // waits for its add. A verdict may come while its frame's counts are on
+  // their way, which then arrive by the second cycle after it, as they do for
+  // a verdict at t + 2.
   always_comb begin
     assume (open_tag_i.ctx < ctx_t'(NumTags));
     assume (verd_i.tag.ctx < ctx_t'(NumTags));
     assume (counts_i == '0);
     if (open_valid_i) begin
       assume (room && !awaiting_q && !flush_i && state_q[open_tag] == TagIdle);
+      assume (!open_in_flight);
     end
     if (done_valid_i) begin
       assume (awaiting_q);
     end
+    if (verd_q[VerdictStages-2] && awaiting_q && awaiting_tag_q == stage_tag[VerdictStages-2]) begin
+      assume (done_valid_i);
+    end
     if (verd_valid_i) begin
       assume (state_q[verd_tag] != TagPassed);
-      assume (!(awaiting_q && awaiting_tag_q == verd_tag) && !(open_valid_i && open_tag == verd_tag));
-      assume (!(verd_q && held_verd_tag == verd_tag));
+      assume (!(open_valid_i && open_tag == verd_tag));
+      assume (!verd_in_flight);
     end
   end
 
@@ -124,7 +149,7 @@ module ks_adapt_queue_formal
     if (!rst_ni) begin
       awaiting_q <= 1'b0;
       awaiting_tag_q <= '0;
-      verd_q <= 1'b0;
+      verd_q <= '0;
     end else begin
       if (open_valid_i) begin
         awaiting_q <= 1'b1;
@@ -132,12 +157,12 @@ module ks_adapt_queue_formal
       end else if (done_valid_i) begin
         awaiting_q <= 1'b0;
       end
-      verd_q <= verd_valid_i;
+      verd_q <= {verd_q[VerdictStages-2:0], verd_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    verd_held_q <= verd_i;
+    verd_held_q <= {verd_held_q[VerdictStages-2:0], verd_i};
   end
 
   // Apply the events of a cycle: the verdict matched now, the open, the add
@@ -151,10 +176,10 @@ module ks_adapt_queue_formal
     head = order_q[0];
     head_valid = passed_q != '0;
 
-    if (verd_q) begin
+    if (verd_match_q) begin
       unique case (state_q[held_verd_tag])
         TagOpen: begin
-          if (verd_held_q.pass) begin
+          if (verd_held_q[VerdictStages-1].pass) begin
             state_d[held_verd_tag] = TagPassed;
             order_d[passed_d] = held_verd_tag;
             passed_d = passed_d + 1'b1;
@@ -244,8 +269,9 @@ module ks_adapt_queue_formal
   logic frees;
   logic freed_q;
 
-  assign frees = verd_q && (state_q[held_verd_tag] == TagDropped ||
-      state_q[held_verd_tag] == TagOpen && !verd_held_q.pass) || add_taken && head_valid;
+  assign frees = verd_match_q && (state_q[held_verd_tag] == TagDropped ||
+      state_q[held_verd_tag] == TagOpen && !verd_held_q[VerdictStages-1].pass) ||
+      add_taken && head_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,7 +367,8 @@ module ks_adapt_queue_formal
     end
   end
 
-  // Check the frame awaiting its counts and the verdict held for matching
+  // Check the frame awaiting its counts and the verdicts in the stages. Only
+  // the stage ahead of the match may hold the verdict of the awaiting frame.
   always_comb begin
     pending_ok = u_queue.counting_valid_q == awaiting_q && u_queue.verd_valid_q == verd_q;
     if (awaiting_q) begin
@@ -354,12 +381,25 @@ module ks_adapt_queue_formal
         pending_ok &= awaiting_q && u_queue.counting_q == EntryW'(e);
       end
     end
-    if (verd_q) begin
-      pending_ok &= u_queue.verd_q.tag.ctx == verd_held_q.tag.ctx &&
-          u_queue.verd_q.pass == verd_held_q.pass && verd_held_q.tag.ctx < ctx_t'(NumTags) &&
-          state_q[held_verd_tag] != TagPassed && !(awaiting_q && awaiting_tag_q == held_verd_tag);
+    for (int unsigned s = 0; s < VerdictStages; s++) begin
+      if (verd_q[s]) begin
+        pending_ok &= u_queue.verd_q[s].tag.ctx == verd_held_q[s].tag.ctx &&
+            u_queue.verd_q[s].pass == verd_held_q[s].pass &&
+            verd_held_q[s].tag.ctx < ctx_t'(NumTags) && state_q[stage_tag[s]] != TagPassed;
+        for (int unsigned r = s + 1; r < VerdictStages; r++) begin
+          pending_ok &= !verd_q[r] || stage_tag[r] != stage_tag[s];
+        end
+      end
+    end
+    if (verd_match_q) begin
+      pending_ok &= !(awaiting_q && awaiting_tag_q == held_verd_tag);
     end
   end
+
+  // Check that a verdict is matched only after its frame's counts are in
+  match_counted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!u_queue.matched ||
+      entry_counted[u_queue.match_entry]));
 
   entries_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (entries_ok));
@@ -373,7 +413,7 @@ module ks_adapt_queue_formal
   // Cover a full queue freed by a verdict of a dropped entry, and a flush
   // while passed frames wait for their adds
   full_c :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (held_q == HeldW'(Depth) && verd_q &&
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (held_q == HeldW'(Depth) && verd_match_q &&
       state_q[held_verd_tag] == TagDropped));
 
   flush_passed_c :

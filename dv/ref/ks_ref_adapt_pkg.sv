@@ -17,6 +17,12 @@ package ks_ref_adapt_pkg;
   localparam longint unsigned UpdateOfferLag = 13;
   localparam longint unsigned UpdateEmptyDoneLag = 12;
   localparam longint unsigned RegAnswerLag = 2;
+
+  // Cycles from a verdict's handshake v to the cycle in which the model takes
+  // it, the one before ks_adapt_queue matches it, and the least distance of a
+  // verdict from its frame's last payload beat
+  localparam longint unsigned VerdictLag = 2;
+  localparam longint unsigned VerdictMargin = 2;
   localparam longint unsigned SweepLines = NumKeys;
 
   // Counts of one frame or one key
@@ -220,6 +226,7 @@ package ks_ref_adapt_pkg;
     adapt_key_t key;
     bit dropped;
     bit counts_done;
+    longint unsigned last_at;
     bit passed;
     adapt_line_t counts;
   } adapt_entry_t;
@@ -249,6 +256,10 @@ package ks_ref_adapt_pkg;
     adapt_entry_t entries[AdaptQueueDepth];
     int add_order[$];
     longint unsigned add_offered[$];
+
+    // Verdicts taken at the taps and not yet applied
+    adapt_verdict_t verd_wait[$];
+    longint unsigned verd_due[$];
 
     // Statistics
     longint unsigned frames_added;
@@ -309,6 +320,8 @@ package ks_ref_adapt_pkg;
     // Events seen, for the tests' reach checks
     longint unsigned hit_unmatched;
     longint unsigned hit_dropped_verdict;
+    longint unsigned hit_flush_in_delay;
+    longint unsigned hit_verdict_margin;
     longint unsigned hit_clip_high;
     longint unsigned hit_clip_low;
     longint unsigned hit_saturated;
@@ -324,6 +337,8 @@ package ks_ref_adapt_pkg;
       now = 0;
       hit_unmatched = 0;
       hit_dropped_verdict = 0;
+      hit_flush_in_delay = 0;
+      hit_verdict_margin = 0;
       hit_clip_high = 0;
       hit_clip_low = 0;
       hit_saturated = 0;
@@ -343,6 +358,8 @@ package ks_ref_adapt_pkg;
       foreach (entries[i]) entries[i].valid = 1'b0;
       add_order.delete();
       add_offered.delete();
+      verd_wait.delete();
+      verd_due.delete();
       cur_active = 1'b0;
       cur_counted = 1'b0;
       cur_has_entry = 1'b0;
@@ -433,6 +450,7 @@ package ks_ref_adapt_pkg;
           key: cur_key,
           dropped: 1'b0,
           counts_done: 1'b0,
+          last_at: 0,
           passed: 1'b0,
           counts: empty_line()
       };
@@ -445,6 +463,7 @@ package ks_ref_adapt_pkg;
       if (cur_active && cur_has_entry) begin
         entries[cur_entry].counts = counts;
         entries[cur_entry].counts_done = 1'b1;
+        entries[cur_entry].last_at = now;
       end
       cur_active = 1'b0;
       cur_has_entry = 1'b0;
@@ -458,6 +477,10 @@ package ks_ref_adapt_pkg;
     // A clear or a disable: every frame not yet added is dropped
     function void flush();
       int unsigned count = 0;
+      foreach (verd_wait[j])
+      foreach (entries[i])
+      if (entries[i].valid && !entries[i].passed && entries[i].ctx == verd_wait[j].tag.ctx)
+        hit_flush_in_delay++;
       foreach (entries[i]) begin
         if (!entries[i].valid || entries[i].dropped) continue;
         count++;
@@ -471,6 +494,22 @@ package ks_ref_adapt_pkg;
         count++;
       end
       drop(count);
+    endfunction
+
+    // A verdict at the taps: check its distance from its frame's last payload
+    // beat, and hold it until the cycle before the queue matches it
+    function void take_verdict(adapt_verdict_t verd);
+      foreach (entries[i]) begin
+        if (!entries[i].valid || entries[i].ctx != verd.tag.ctx || entries[i].passed) continue;
+        if (!entries[i].counts_done || now < entries[i].last_at + VerdictMargin) begin
+          note($sformatf("verdict of context %0d less than %0d cycles after its last payload beat",
+                         verd.tag.ctx, VerdictMargin));
+        end else if (now == entries[i].last_at + VerdictMargin) begin
+          hit_verdict_margin++;
+        end
+      end
+      verd_wait.push_back(verd);
+      verd_due.push_back(now + VerdictLag);
     endfunction
 
     // A verdict, paired by context
@@ -658,7 +697,11 @@ package ks_ref_adapt_pkg;
       end
 
       // Frame taps
-      if (taps.verd_valid) void'(verdict(taps.verd));
+      if (taps.verd_valid) take_verdict(taps.verd);
+      while (verd_due.size() > 0 && verd_due[0] <= now) begin
+        void'(verdict(verd_wait.pop_front()));
+        void'(verd_due.pop_front());
+      end
       if (taps.disp_valid) void'(dispatch(taps.disp, taps.cfg, sweep || flush_now));
       if (taps.res_valid) result(taps.res_converged);
       if (taps.pay_first) payload_first();
@@ -765,7 +808,7 @@ package ks_ref_adapt_pkg;
 
     function bit idle();
       return !add_running && !upd_running && !decay_due && add_order.size() == 0 &&
-          !read_waits && !rsp_due && !sweep;
+          verd_wait.size() == 0 && !read_waits && !rsp_due && !sweep;
     endfunction
   endclass
 

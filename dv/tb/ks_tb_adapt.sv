@@ -68,8 +68,9 @@ module ks_tb_adapt
   // Cycles after a job's completion by which the update its frame started has written every set
   localparam longint unsigned UpdateSettle = 800;
 
-  // Cycles after the completion by which the add and the update start of its frame are done
-  localparam longint unsigned AddSettle = 8;
+  // Cycles after the completion by which the add and the update start of its frame are done.
+  // With the bins free they come in v + 3 and v + 6 for the verdict in v, before the completion.
+  localparam longint unsigned AddSettle = 10;
 
   // Cycles the sweep of a clear may wait for an update in progress
   localparam longint unsigned SweepWait = 200;

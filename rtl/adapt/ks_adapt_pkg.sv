@@ -12,6 +12,9 @@ package ks_adapt_pkg;
   // Queue entry number
   localparam int unsigned AdaptEntryW = $clog2(AdaptQueueDepth);
 
+  // Verdict register and delay stages ahead of the match
+  localparam int unsigned VerdictStages = 3;
+
   // Bits of one population count of a beat
   localparam int unsigned BeatCountW = $clog2(BeatW + 1);
 

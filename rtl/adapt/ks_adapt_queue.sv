@@ -43,23 +43,34 @@ module ks_adapt_queue
   adapt_key_t key_q[Depth];
   frame_counts_t counts_q[Depth];
 
-  // Register the verdict
-  logic verd_valid_q;
-  adapt_verdict_t verd_q;
+  // Delay the verdict. It is matched three cycles after its handshake, so it
+  // may come two cycles before its frame's counts reach the entry.
+  logic [VerdictStages-1:0] verd_valid_q;
+  adapt_verdict_t [VerdictStages-1:0] verd_q;
+  logic verd_match_valid;
+  adapt_verdict_t verd_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verd_valid_q <= 1'b0;
+      verd_valid_q <= '0;
     end else begin
-      verd_valid_q <= verd_valid_i;
+      verd_valid_q <= {verd_valid_q[VerdictStages-2:0], verd_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (verd_valid_i) begin
-      verd_q <= verd_i;
+      verd_q[0] <= verd_i;
+    end
+    for (int s = 1; s < VerdictStages; s++) begin
+      if (verd_valid_q[s-1]) begin
+        verd_q[s] <= verd_q[s-1];
+      end
     end
   end
+
+  assign verd_match_valid = verd_valid_q[VerdictStages-1];
+  assign verd_match = verd_q[VerdictStages-1];
 
   // Match the verdict by context among the entries still without one
   logic [Depth-1:0] match;
@@ -71,7 +82,8 @@ module ks_adapt_queue
     matched = 1'b0;
     match_entry = '0;
     for (int e = 0; e < Depth; e++) begin
-      match[e] = verd_valid_q && valid_q[e] && !passed_q[e] && tag_q[e].ctx == verd_q.tag.ctx;
+      match[e] = verd_match_valid && valid_q[e] && !passed_q[e] &&
+          tag_q[e].ctx == verd_match.tag.ctx;
       if (match[e]) begin
         matched = 1'b1;
         match_entry = AdaptEntryW'(e);
@@ -79,7 +91,7 @@ module ks_adapt_queue
     end
   end
 
-  assign match_add = matched && verd_q.pass && !dropped_q[match_entry] && !flush_i;
+  assign match_add = matched && verd_match.pass && !dropped_q[match_entry] && !flush_i;
 
   // Keep the passed entries in verdict order. A verdict that finds the order
   // empty is offered in its match cycle.
@@ -153,9 +165,9 @@ module ks_adapt_queue
     counted_d = counted_q;
     passed_d  = passed_q;
     for (int e = 0; e < Depth; e++) begin
-      drop[e] = valid_q[e] && !dropped_q[e] && (flush_i || match[e] && !verd_q.pass);
+      drop[e] = valid_q[e] && !dropped_q[e] && (flush_i || match[e] && !verd_match.pass);
 
-      // Flush: drop the waiting entries, free those whose verdict has come
+      // Flush: drop the waiting entries and free the passed ones
       if (flush_i && valid_q[e]) begin
         dropped_d[e] = 1'b1;
         if (passed_q[e]) begin
@@ -259,6 +271,34 @@ module ks_adapt_queue
   end
 
   `KS_ASSERT_INIT(depth_check, Depth == (1 << AdaptEntryW))
+  `KS_ASSERT_INIT(stages_check, VerdictStages >= 2)
+
+`ifndef KS_ASSERT_OFF
+  // Find a verdict of the opening context that would reach the new entry,
+  // and whether the verdict taken now has a held entry waiting for it
+  logic open_verdict_pending;
+  logic verd_expected;
+
+  always_comb begin
+    open_verdict_pending = verd_valid_i && verd_i.tag.ctx == open_tag_i.ctx;
+    for (int s = 0; s < VerdictStages - 1; s++) begin
+      open_verdict_pending |= verd_valid_q[s] && verd_q[s].tag.ctx == open_tag_i.ctx;
+    end
+  end
+
+  always_comb begin
+    verd_expected = 1'b0;
+    for (int e = 0; e < Depth; e++) begin
+      verd_expected |= verd_valid_i && valid_q[e] && !passed_q[e] && tag_q[e].ctx == verd_i.tag.ctx;
+    end
+  end
+
+  // Pairing by context is safe only while no verdict of an opening context
+  // is still on its way to the match
+  `KS_ASSERT(open_no_verdict_a, open_valid_i |-> !open_verdict_pending)
+  `KS_ASSERT(verdict_finds_entry_a, verd_expected |-> ##VerdictStages matched)
+  `KS_COVER(flush_in_delay_c, flush_i && verd_valid_q[VerdictStages-2:0] != '0)
+`endif
 
   // Open, counts and verdicts
   `KS_ASSERT(open_when_free_a, open_valid_i |-> room_o && !valid_q[free_entry])
@@ -286,7 +326,7 @@ module ks_adapt_queue
   `KS_ASSERT_KNOWN(drop_known_a, drop_o)
 
   `KS_COVER(full_c, !room_o)
-  `KS_COVER(unmatched_c, verd_valid_q && !matched)
+  `KS_COVER(unmatched_c, verd_match_valid && !matched)
   `KS_COVER(verdict_on_dropped_c, matched && dropped_q[match_entry])
   `KS_COVER(flush_with_passed_c, flush_i && passed_q != '0)
 
