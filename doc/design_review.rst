@@ -205,7 +205,7 @@ both builds.
    * - A2
      - A stripe member's payload goes to stripe rebuild and gets no verdict from the write path, and a stopped member gets none either. Each would hold one of the four queue entries for good, and after four of them no payload credit is given and every later soft job hangs. Verdicts paired by order also give a frame an earlier frame's verdict after a clear or a disable dropped entries.
      - high
-     - Member frames are never counted and never wait for the credit. Frames and verdicts are paired by context, a dropped entry keeps its place until its own verdict, an unmatched verdict is ignored, and a frame counts only if the unit was enabled at its dispatch.
+     - Member frames are never counted and never wait for the credit. Frames and verdicts are paired by context, a dropped entry keeps its place until its own verdict is matched (also when the clear or disable comes while that verdict is still in the queue's delay stages), an unmatched verdict is ignored, and a frame counts only if the unit was enabled at its dispatch.
      - ``adapt_stripe`` (soft-decoded members and a second failing member, then eight soft host jobs, with member frames absent from every bin and counter) and ``adapt_drop`` (clear and disable with four frames under held write responses and a fifth waiting for the credit, then failing verdicts)
    * - A3
      - TLC blocks use profile 2 and QLC blocks profile 5 with the same page types and buckets, so one key pools both media and QLC statistics set profile 2's values.

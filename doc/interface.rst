@@ -1708,13 +1708,14 @@ first of these cases that applies:
    * - A clear, or a disable, while the frame has not been added
      - The clear pulse, or the cycle in which ``ENABLE`` falls
    * - Its verdict fails (CRC mismatch or a write response error)
-     - Its verdict
+     - The match of its verdict, three cycles after the verdict (see `Adaptation timing`_)
 
 A dropped frame that holds an entry keeps it, marked dropped, until its own
-verdict arrives, so a later frame is never paired with an earlier frame's
-verdict. A frame whose verdict has already come is freed at the clear or
-disable. A frame dropped before its first payload beat takes no entry and no
-longer waits for one.
+verdict is matched, so a later frame is never paired with an earlier frame's
+verdict. A frame whose passed verdict has been matched is freed at the clear
+or disable, and one whose verdict is still on its way to the match is freed
+at the match. A frame dropped before its first payload beat takes no entry
+and no longer waits for one.
 
 Bins
 ~~~~
@@ -1848,8 +1849,9 @@ Adaptation timing
 ~~~~~~~~~~~~~~~~~
 
 Inside the block the frame's verdict is the handshake between the post-decode
-check and the recovery sequencer, in cycle v. When the bins are free, that is
-no add, update, sweep or bin read holds them and no earlier frame waits, the
+check and the recovery sequencer, in cycle v. The unit matches it with the
+frame's queue entry in v + 3. When the bins are free in that cycle, that is no
+add, update, sweep or bin read holds them and no earlier frame waits, the
 frame's add follows this timeline, which the reference model may use exactly.
 
 .. list-table::
@@ -1857,28 +1859,28 @@ frame's add follows this timeline, which the reference model may use exactly.
 
    * - Cycle
      - Step
-   * - v + 1
-     - The key's line is read
    * - v + 3
+     - The verdict is matched and the key's line is read
+   * - v + 5
      - The bin write: the line with the frame added is written, and the frame is counted in ``STAT_ADAPT_FRAMES``
-   * - v + 4
-     - T is compared with 2^W. When an update is due it starts in this cycle: ``GROUPS``, ``MIN`` and ``GAIN`` are taken, and ``UPDATE`` and ``LAST_KEY`` read the update from v + 5. Otherwise the bins are free from v + 5
-   * - v + 17
+   * - v + 6
+     - T is compared with 2^W. When an update is due it starts in this cycle: ``GROUPS``, ``MIN`` and ``GAIN`` are taken, and ``UPDATE`` and ``LAST_KEY`` read the update from v + 7. Otherwise the bins are free from v + 7
+   * - v + 19
      - The set write of the first profile of the group is offered to the profile unit
-   * - v + 17 + 4k
-     - Uncontended, the profile unit takes set write k (k = 0 for the first profile of the group) in this cycle, writes its entries in cycle v + 20 + 4k, and a set read whose handshake comes in v + 21 + 4k or later returns the new set
+   * - v + 19 + 4k
+     - Uncontended, the profile unit takes set write k (k = 0 for the first profile of the group) in this cycle, writes its entries in cycle v + 22 + 4k, and a set read whose handshake comes in v + 23 + 4k or later returns the new set
    * - One cycle after the last set write is taken
-     - The decay write of the key's line; at v + 17 when the group has no profile. ``UPDATE`` reads 0 from this cycle, and the bins are free from the next cycle
+     - The decay write of the key's line; at v + 19 when the group has no profile. ``UPDATE`` reads 0 from this cycle, and the bins are free from the next cycle
 
 A bin read that is waiting is served before an add that could start in the
 same cycle, which can delay the add by one cycle. At the profile unit a set
 write waits for an ``LLR_DATA`` access that reached the table before it or in
-the same cycle, and for a set read, so set write k is taken in v + 17 + 4k to
-v + 18 + 8k, and its entries are written within seven cycles after it is
+the same cycle, and for a set read, so set write k is taken in v + 19 + 4k to
+v + 20 + 8k, and its entries are written within seven cycles after it is
 taken. An update whose group holds all 16 profiles has thus written its last
-set by v + 145 when the bins were free at v. A frame whose verdict comes while the
-bins are busy waits for the work ahead of it: at most an update in progress
-and three earlier frames, each of which can start an update.
+set by v + 147 when the bins were free at v + 3. A frame whose verdict comes
+while the bins are busy waits for the work ahead of it: at most an update in
+progress and three earlier frames, each of which can start an update.
 
 At the ports, the verdict of a frame T comes after the write response
 handshake that completes T's payload (in cycle b_T) and before the completion
@@ -1944,8 +1946,8 @@ Where adaptation requests meet
      - Decodes with the old or the new set, see `Adaptation timing`_: the order is free in the window
    * - Two verdicts of queued frames while an update runs
      - Both wait in their entries and are added in verdict order after the update
-   * - A verdict and a clear in the same cycle
-     - The clear is applied first, so the frame is dropped and counted once
+   * - A verdict in cycle v and a clear in v to v + 3
+     - The clear is applied before the match in v + 3, so the frame is dropped and counted once, and the match frees its entry
    * - A verdict whose context has no entry
      - Ignored
    * - A lowered ``ADAPT_WINDOW`` while a key holds more than the new 2^W bits
@@ -3114,7 +3116,7 @@ handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
    * - ``verd_valid_i``, ``verd_i``
      - in
      - ``adapt_verdict_t``
-     - Tap of the verdict handshake from the post-decode check to the recovery sequencer, ``pass`` = ``crc_ok`` and ``write_ok``. For a counted frame whose last payload beat handshake is in cycle t, the verdict must come in t + 4 or later, because the frame's counts reach its queue entry in t + 4 and a verdict is matched in the cycle after its handshake. The post-decode check gives t + 4 at the earliest, with no cycle to spare: the beat passes its W queue, the write response follows the last W beat, and the verdict leaves through the response queue and its own register
+     - Tap of the verdict handshake from the post-decode check to the recovery sequencer, ``pass`` = ``crc_ok`` and ``write_ok``. For a counted frame whose last payload beat handshake is in cycle t, the verdict must come in t + 2 or later, because the frame's counts reach its queue entry in t + 4 and a verdict is matched three cycles after its handshake. The post-decode check gives t + 4 at the earliest, two cycles later than needed: the beat passes its W queue, the write response follows the last W beat, and the verdict leaves through the response queue and its own register. No verdict of a context may come from the cycle before to the cycle after the first payload beat handshake of a counted frame of that context, or it would be matched with the new entry. This holds because the recovery sequencer dispatches a context's next decode only after it has taken the context's verdict, and a soft frame's first payload beat comes hundreds of cycles after its dispatch
    * - ``credit_o``
      - out
      - 1
@@ -3127,9 +3129,11 @@ handshake named in each row. The rules of `LLR adaptation`_ are not repeated.
 The unit never stalls a tap, and a tap carries at most one transfer a cycle.
 It asserts that the index buffer is never written while it is read, that a
 frame opens a queue entry only when one is free, that a frame's counts are
-complete before its verdict is matched, that no two entries hold the same
-context, that no add reaches the bins while the sweep runs, and that every
-value in a set write is within -15 to +15.
+complete before its verdict is matched, that no verdict of a context is on
+its way to the match when a frame of that context takes an entry, that a
+verdict whose context holds a waiting entry finds it, that no two entries
+hold the same context, that no add reaches the bins while the sweep runs, and
+that every value in a set write is within -15 to +15.
 
 .. list-table:: ``ks_adapt_frame``
    :header-rows: 1
@@ -3219,15 +3223,15 @@ the third stage.
    * - ``verd_valid_i``, ``verd_i``
      - in
      - ``adapt_verdict_t``
-     - The verdict tap, matched by context in cycle v + 1
+     - The verdict tap, registered and delayed by two more stages, and matched by context in cycle v + 3
    * - ``flush_i``
      - in
      - pulse
-     - Marks every entry dropped and frees the entries whose verdict has come
+     - Marks every entry dropped and frees the passed entries. A verdict still in the stages frees its dropped entry at its match
    * - ``add_valid_o``, ``add_ready_i``, ``add_key_o``, ``add_counts_o``
      - out
      - 1, 1, ``adapt_key_t``, ``frame_counts_t``
-     - Frames to add, in verdict order. A passed verdict in cycle v is offered from cycle v + 1. ``add_valid_o`` is low in the cycle of ``flush_i``
+     - Frames to add, in verdict order. A passed verdict in cycle v is offered from cycle v + 3. ``add_valid_o`` is low in the cycle of ``flush_i``
    * - ``room_o``, ``queued_o``
      - out
      - 1, ``AdaptQueueW`` bits

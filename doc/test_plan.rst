@@ -700,7 +700,7 @@ hold random values. Soft indices follow a channel of the test's noise, or the
 two extreme shapes that ``clip`` and ``saturation`` need.
 
 Each converged frame gets its verdict 8 to a few thousand cycles after its
-last payload beat (5 in ``collide``, 4 in ``verdict_gap``), in random order among the verdicts that
+last payload beat (5 in ``collide``, 2 in ``verdict_gap``), in random order among the verdicts that
 are due, and verdicts of contexts without an entry are mixed in. A context is
 used again only after its verdict, and only once the model holds no entry of
 it, because recovery takes far longer than an add waits before it dispatches
@@ -719,10 +719,12 @@ decay, the update rule and the add, update, sweep and bin read timeline of
 the update values, frame counts, the either-set rule of a frame's set fetch
 window) serve the top-level tests too. These are checked against it:
 
-- Every set write: offered in exactly the cycle that the model gives (17
+- Every set write: offered in exactly the cycle that the model gives (19
   cycles after the verdict when the bins are free, the cycle after the
   previous write was taken), held while it waits, with its key, its mask and
   the values under the mask, each within -15 to +15.
+- Every add that leaves ``ks_adapt_queue``, which must carry the counts of
+  the frame of the context its entry holds.
 - Every register answer, in its cycle (two cycles after an ``ADAPT_BIN_ADDR``
   request or after a read is served) and with its data.
 - ``SWEEP``, ``UPDATE`` and ``LAST_KEY`` in every cycle, and ``QUEUE`` once no
@@ -731,11 +733,10 @@ window) serve the top-level tests too. These are checked against it:
   reset ``SWEEP`` must read 1 for exactly 128 cycles.
 - The statistics as running totals, equal to the model's at the end. An add
   or an update start may be counted one cycle late, and a drop up to three
-  cycles late, because the specification puts the drop of a failed verdict in
-  the verdict's cycle while ``ks_adapt_queue`` matches the verdict a cycle
-  later. ``stat_timing`` requires the event of every add and update start in
-  the cycle after it, where the specification puts the unit's statistics
-  flops.
+  cycles late, because the model takes a verdict in v + 2, the cycle before
+  ``ks_adapt_queue`` matches it, and offers its add from the match.
+  ``stat_timing`` requires the event of every add and update start in the
+  cycle after it, where the specification puts the unit's statistics flops.
 - The credit, while a converged frame waits for it, once the model's value
   has held for four cycles: low while the frame is counted and four entries
   are held, high otherwise. A counted frame that starts its payload with no
@@ -788,13 +789,13 @@ which the bins are free.
    * - ``mask_live``
      - A mask bit cleared during an update of all 16 profiles, so later set writes to that profile are dropped
    * - ``collide``
-     - A clear or a disable in the cycle of a dispatch, a result, a first payload beat or a verdict, or one to five cycles after it, on frames whose every add starts an update
+     - A clear or a disable in the cycle of a dispatch, a result, a first payload beat or a verdict, or one to five cycles after it, on frames whose every add starts an update. Fails unless a clear or a disable meets a verdict of a held entry while the verdict is still in the delay stages
    * - ``stat_timing``
      - Adds, drops, updates and a clear, with the cycle of every add and update start and of ``UPDATE`` checked
    * - ``rule_values``
      - Seven updates whose values were worked out by hand from the update rule, apart from the model: rounding of halves, both clip limits, gains 0 and 255, a minimum count that keeps some indices, an index with no bits, three strobes, payloads of only zeros or only ones, and the halved and cleared counts read back
    * - ``verdict_gap``
-     - Verdicts exactly four cycles after the last payload beat, the nearest that the port contract allows, then four verdicts in consecutive cycles with the queue full and a counted frame waiting for the credit
+     - Verdicts exactly two cycles after the last payload beat, the nearest that the port contract allows, with every add checked to carry the counts of its own frame, then four verdicts in consecutive cycles with the queue full and a counted frame waiting for the credit
 
 A test named in ``dv/adapt/known_failing.txt`` (as ``TEST_ent`` or
 ``TEST_cli``) is reported apart, with its reason. The list is empty.
@@ -1376,6 +1377,10 @@ last column names some of them.
      - LLR adaptation
      - A verdict frees the entry of a frame dropped earlier
      - Adaptation unit ``clear``, ``disable``, ``collide``
+   * - ``ks_adapt_queue.flush_in_delay_c``
+     - LLR adaptation
+     - A clear or a disable while a verdict is still in the delay stages ahead of its match
+     - Adaptation unit ``collide``
    * - ``ks_adapt_queue.unmatched_c``
      - LLR adaptation
      - A verdict whose context has no entry is ignored
@@ -1570,13 +1575,16 @@ inputs:
   decode or erase. Keys, strobe counts (any of 0 to 7), scores, thresholds,
   the clear pulse and the refresh ready are free.
 - Adaptation queue: contexts 0 to 7, more than the four entries, and
-  zero counts. A frame opens an entry
-  only while ``room_o`` is high, never in a flush cycle and only after the
-  counts of the frame before it. Counts come only after an open. No verdict
-  comes for a frame whose counts are still on their way, or for a context
-  whose passed frame waits for its add, because recovery takes far longer
-  than an add waits before that context decodes again. The flush, the add
-  ready, the keys and the verdicts' pass bits are free.
+  zero counts. A frame opens an entry only while ``room_o`` is high, never in
+  a flush cycle, only after the counts of the frame before it, and never
+  while a verdict of its context would still reach the new entry. Counts come
+  only after an open. A verdict may come while its frame's counts are on
+  their way, and they then come within two cycles after it, as for a verdict
+  at t + 2. A context has at most one verdict on its way to the match, and no
+  verdict comes for a context whose passed frame waits for its add, because
+  recovery takes far longer than an add waits before that context decodes
+  again. The flush, the add ready, the keys and the verdicts' pass bits are
+  free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1601,16 +1609,17 @@ checks them.
 The adaptation queue proof follows every context at the ports of
 ``ks_adapt_queue``: idle, open, dropped while it waits for its verdict, or
 passed while it waits for its add, with the passed frames in verdict order.
-A verdict is applied in the cycle after its handshake, before a flush of the
-same cycle, as the queue's port table states. In every cycle ``drop_o`` must
+A verdict is applied in the third cycle after its handshake, ahead of a flush
+in that cycle, as the queue's port table states. In every cycle ``drop_o`` must
 equal the frames that drop in it, an add must be the oldest passed frame with
 the key it opened with, a passed frame must be offered from that cycle on
 unless a flush comes, and ``room_o`` and ``queued_o`` must follow the entries
 held with no lag. ``room_o`` must also be high in the cycle after a verdict
 frees an entry (a failed verdict, or any verdict of a dropped entry) or an add
-is taken. So every counted frame is added once or dropped once, and the room
-that gives the credit back returns two cycles after the verdict handshake
-that frees an entry, or in the cycle after its add. The frame tracker
+is taken, and a verdict may be matched only once its frame's counts are in.
+So every counted frame is added once or dropped once, and the room that gives
+the credit back returns four cycles after the verdict handshake that frees an
+entry, or in the cycle after its add. The frame tracker
 registers the credit from the room one cycle later, which only simulation
 checks. How long a passed frame waits for its add depends on the bins, whose
 ready this proof leaves free.
@@ -1618,8 +1627,9 @@ ready this proof leaves free.
 To close the induction, the adaptation queue harness adds invariants on the
 queue's internals: the entry that holds each context and its state, at most
 one entry a context, the passed entries in verdict order against the model's
-order, the frame whose counts are still on their way, and the verdict held
-for matching. Like those of the encoder order, they are read with the entry
+order, the frame whose counts are still on their way, and the verdicts in the
+three stages ahead of the match, of which only the last may not belong to
+that frame. Like those of the encoder order, they are read with the entry
 arrays as flops and are checked by the proof only.
 
 The health table proof takes two facts as given. The fill checks of its
@@ -1769,7 +1779,7 @@ on the faulty copy gave the counterexample.
      - not tried
    * - ``adapt_queue``
      - ``ks_adapt_queue``, 4 entries, contexts 0 to 7
-     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held, and ``room_o`` is high in the cycle after a verdict or an add frees an entry
+     - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held, and ``room_o`` is high in the cycle after a verdict or an add frees an entry. A verdict that came two cycles after its frame's last payload beat is matched only once the frame's counts are in
      - prove, ``smtbmc bitwuzla``, k-induction of depth 4
      - 18 s alone, 35 s four at a time
      - yes: a passed verdict of a dropped entry added (``add_passed_a``, ``add_key_a``), an entry already dropped counted again at a flush or at its failed verdict (``drops_exact_a``), the room registered from the old fill (``room_a``), an entry added in its match cycle also queued for a later add (``add_passed_a``)
