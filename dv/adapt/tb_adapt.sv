@@ -1469,9 +1469,10 @@ module tb_adapt #(
           if (64'(counts.bits[i]) != review_counts[ctx].bits[i] ||
               64'(counts.ones[i]) != review_counts[ctx].ones[i]) begin
             review_foreign++;
-            tb_fail($sformatf("add of context %0d carries counts %0d/%0d of index %0d, expected %0d/%0d",
-                              ctx, counts.bits[i], counts.ones[i], i, review_counts[ctx].bits[i],
-                              review_counts[ctx].ones[i]));
+            tb_fail($sformatf(
+                    "add of context %0d carries counts %0d/%0d of index %0d, expected %0d/%0d",
+                    ctx, counts.bits[i], counts.ones[i], i, review_counts[ctx].bits[i],
+                    review_counts[ctx].ones[i]));
             break;
           end
         end

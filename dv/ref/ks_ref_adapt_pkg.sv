@@ -18,9 +18,9 @@ package ks_ref_adapt_pkg;
   localparam longint unsigned UpdateEmptyDoneLag = 12;
   localparam longint unsigned RegAnswerLag = 2;
 
-  // Cycles from a verdict's handshake v to the cycle in which the model takes
-  // it, the one before ks_adapt_queue matches it, and the least distance of a
-  // verdict from its frame's last payload beat
+  // The model applies a verdict two cycles after its handshake, the cycle
+  // before ks_adapt_queue matches it. A verdict may come two cycles after its
+  // frame's last payload beat at the earliest.
   localparam longint unsigned VerdictLag = 2;
   localparam longint unsigned VerdictMargin = 2;
   localparam longint unsigned SweepLines = NumKeys;
