@@ -119,9 +119,9 @@ module ks_adapt_queue_formal
 
   // Drive the taps as ks_adapt does: small contexts, zero counts, one frame
   // between an open and its counts, an open only into a free entry, never in
-  // a flush cycle and never while a verdict of its context is in flight, and
-  // one verdict in flight a context, never of a context whose passed frame
-  // waits for its add. A verdict may come while its frame's counts are on
+  // a flush cycle and never while a verdict of its context would be matched
+  // after it, and one verdict in flight a context, never of a context whose
+  // passed frame waits for its add. A verdict may come while its frame's counts are on
   // their way, which then arrive by the second cycle after it, as they do for
   // a verdict at t + 2.
   always_comb begin
