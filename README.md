@@ -245,7 +245,7 @@ parasitics:
 | Stripe | 19,662 | 8 | +1,090.5 ps | `make syn-stripe` | e79d039 |
 | Profile, with the encoder's acquire and map ports | 19,520 | 27 | +802.2 ps | `make syn-profile` | 557df57 |
 | Profile, with the adaptation unit's set write port | 19,437 | 27 | +629.2 ps | `make syn-profile` | 628e1cd |
-| LLR adaptation unit (`ks_adapt`) | 54,647 | 9 | +768.0 ps | `make syn-adapt` | ba622ff |
+| LLR adaptation unit (`ks_adapt`) | 54,296 | 9 | +775.5 ps | `make syn-adapt` | 13860f4 |
 | Post-decode, with each completion's die, row and page type | 24,438 | 0 | +699.1 ps | `make syn-postdec` | e057b83 |
 | Intake | 23,665 | 6 | +1,113.3 ps | `make syn-intake` | e79d039 |
 | Registers, with the health registers | 34,430 | 0 | +933.5 ps | `make syn-regs` | 0edb200 |
@@ -352,7 +352,7 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
-- The LLR adaptation unit is 54,647 cells after synthesis (`make syn-adapt`),
+- The LLR adaptation unit is 54,296 cells after synthesis (`make syn-adapt`),
   more than the 40,000 cells that a unit may have to be laid out whole, so
   it was not laid out. Its 16 population counts of 256 bits hold most of
   its cells, and no reduced size was laid out either.
@@ -372,17 +372,24 @@ found by a probe or a review, with its reason.
   payload when that frame took the last entry, which the specification
   allows because the soft decoder reads the credit only at a payload's
   start.
-- A frame's counts are complete four cycles after its last payload beat,
-  and the unit asserts that its verdict never comes sooner. The post-decode
-  check sends a verdict only after the last write response of the payload,
-  which is always later in the tests, but no proof covers it.
 - A frame's counts reach its queue entry four cycles after its last payload
-  beat, and post-decode's quickest verdict comes exactly four cycles after
-  it (write queue, write response, response queue, verdict register), so
-  the port contract has no cycle of margin. The unit asserts it
-  (`counts_before_verdict_a`), the unit test `verdict_gap` runs at that
-  limit, and the top-level tests saw six cycles at the least. A verdict one
-  cycle sooner would add the previous frame's counts of its entry.
+  beat, and the queue matches a verdict three cycles after its handshake,
+  so a verdict may come two cycles after that beat. The post-decode check's
+  quickest verdict comes four cycles after it (write queue, write response,
+  response queue, verdict register), which leaves two cycles of margin. The
+  unit asserts that the counts are in before the match
+  (`counts_before_verdict_a`), the proof `adapt_queue` allows a verdict two
+  cycles after the last beat, and the unit test `verdict_gap` runs at that
+  limit. No proof covers the post-decode check's side of the contract.
+- A passed frame's add comes three cycles after its verdict and the update
+  starts three cycles after the add, so for three cycles the status reads
+  `QUEUE` = 0 and `UPDATE` = 0 although an update is about to start.
+  Software that polls the two bits for an idle unit must read them twice,
+  more than three cycles apart.
+- The queue pairs a verdict with a frame by context, so no verdict of a
+  context may be on its way to the match when a frame of that context opens
+  an entry. Recovery's timing keeps them far apart, and the queue asserts it
+  (`open_no_verdict_a`) in simulation only.
 - The update rule takes its class totals from the decoded payload, so
   payloads of only zeros or only ones lean every index towards the other
   value (h_i = 1,000 and T = 4,096 give d_i = -33, which is -2 at a gain of

@@ -118,6 +118,7 @@ target, and `make synth` has not been run end to end.
 | `ks_tracker` (with the erase queue and walk) | `make syn-tracker` | 23ada26 | 14,335 | 32 `fakeregfile_128x64` | +870.9 | 3,985 |
 | `ks_health` (1,024 sets) | `make syn-health` | 23ada26 | 29,145 | 32 | +1,193.8 | 6,982 |
 | `ks_adapt` (256 host contexts, Z up to 256) | `make syn-adapt` | ba622ff | 54,647 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +768.0 | 7,128 |
+| `ks_adapt`, with the verdict delay stages | `make syn-adapt` | 13860f4 | 54,296 | 3 `fakeram7_256x256`, 6 `fakeram7_128x64` | +775.5 | 7,150 |
 | `ks_ldpc_cli` (client build whole, version 1.1, without the monitor) | `make syn-client` | 58e5cf4 | 816,215 | 306 | +402.7 | 137,214 |
 | `ks_ldpc_cli` (client build whole, version 1.2 with the monitor) | `make syn-client` | afb66e0 | 853,749 | 314 | +498.2 | 143,764 |
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-enterprise-bb` | 0edb200 | 322,589 | 136 | +511.9 | 54,430 |
@@ -175,8 +176,12 @@ The adaptation unit row was taken on ba622ff. Its three `fakeram7_256x256`
 macros hold the index buffer and its six `fakeram7_128x64` macros the bins.
 Its worst paths start at the window setting (`cfg_i.window`) and run
 through the compare of the bins into the update engine's registers
-(`u_update.pending_q`, +768.0 ps). With 54,647 cells the unit is over
-40,000, so it is not laid out at full size.
+(`u_update.pending_q`, +768.0 ps). On 13860f4, with the two verdict delay
+stages of the queue (22 more endpoints), the worst path again runs from the
+settings into the update engine (+775.5 ps). The branch point of that change,
+e6b501d, gave 54,624 cells and +812.7 ps in the same target, so the small
+differences come from synthesis, not from the queue. With about 54,300 cells
+the unit is over 40,000, so it is not laid out at full size.
 
 The linked run holds the top with the encoder, three hard decoders, the soft
 decoder, staging and recovery, and it times every path between them. On
