@@ -1,7 +1,9 @@
 # Adaptation frame tracker, counts and queue with contexts 0 to 5, five of
 # them host contexts: a frame opens an entry only while one is free, every
-# counted frame is dropped once wherever it is dropped, and the credit comes
-# back two cycles after an entry is freed
+# counted frame is dropped once wherever it is dropped, the credit comes back
+# two cycles after an entry is freed, no verdict of a context is on its way
+# when a frame of it opens an entry, and a verdict finds its context's
+# waiting entry
 [options]
 mode prove
 timeout 120

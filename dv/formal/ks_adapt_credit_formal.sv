@@ -40,8 +40,9 @@ module ks_adapt_credit_formal
   localparam int unsigned LoadCountW = $clog2(LOAD_CYCLES + 1);
   localparam int unsigned Depth = AdaptQueueDepth;
   localparam int unsigned HeldW = $clog2(Depth + 1);
-  localparam int unsigned VerdictCycles = 4;
-  localparam int unsigned AgeW = $clog2(VerdictCycles + 1);
+  localparam int unsigned VerdictCycles = 2;
+  localparam int unsigned CountCycles = 4;
+  localparam int unsigned AgeW = $clog2(CountCycles + 1);
 
   // Frame tracker, counts and queue, wired as in ks_adapt
   logic credit;
@@ -215,8 +216,8 @@ module ks_adapt_credit_formal
     end
   end
 
-  // Follow each context from its dispatch to its verdict, which may come
-  // from VerdictCycles after the frame's last beat
+  // Follow each context from its dispatch to its verdict, and the age of the
+  // last beat until its frame's counts reach the queue
   typedef enum logic [1:0] {
     CtxFree    = 2'd0,
     CtxFrame   = 2'd1,
@@ -248,13 +249,13 @@ module ks_adapt_credit_formal
     if (!rst_ni) begin
       ctx_q <= '0;
       last_ctx_q <= '0;
-      last_age_q <= AgeW'(VerdictCycles);
+      last_age_q <= AgeW'(CountCycles);
     end else begin
       ctx_q <= ctx_d;
       if (last) begin
         last_ctx_q <= frame_ctx_q;
         last_age_q <= AgeW'(1);
-      end else if (last_age_q != AgeW'(VerdictCycles)) begin
+      end else if (last_age_q != AgeW'(CountCycles)) begin
         last_age_q <= last_age_q + 1'b1;
       end
     end
@@ -310,14 +311,14 @@ module ks_adapt_credit_formal
                              PayloadBitsW'(pay_i.bytes)));
     end
 
-    // One verdict for each converged host frame, from four cycles after its
+    // One verdict for each converged host frame, from two cycles after its
     // last beat. A free context may get verdicts that match no entry (hard
     // decodes, members, rebuilt payloads), never one whose frame is in the
     // decoder.
     if (verd_valid_i) begin
       assume (ctx_q[verd_ctx] != CtxFrame);
       assume (ctx_q[verd_ctx] != CtxVerdict || verd_ctx != last_ctx_q ||
-              last_age_q == AgeW'(VerdictCycles));
+              last_age_q >= AgeW'(VerdictCycles));
     end
   end
 
@@ -334,9 +335,15 @@ module ks_adapt_credit_formal
   logic counted_at_dispatch;
   entry_state_e [NUM_CTX-1:0] entry_q, entry_d;
   logic [HeldW-1:0] passed_q, passed_d;
-  logic verd_q;
-  logic [CtxBits-1:0] verd_ctx_q;
-  logic verd_pass_q;
+  logic [VerdictStages-1:0] verd_q;
+  logic [VerdictStages-1:0][CtxBits-1:0] verd_ctx_q;
+  logic [VerdictStages-1:0] verd_pass_q;
+  logic [VerdictStages-1:0] verd_expected_q;
+  logic verd_match;
+  logic [CtxBits-1:0] match_ctx;
+  logic match_pass;
+  logic verd_waiting;
+  logic verd_in_flight;
   logic [CtxBits-1:0] open_ctx;
   logic [AdaptDropW-1:0] drops_due;
   logic add_due;
@@ -345,18 +352,43 @@ module ks_adapt_credit_formal
   assign counted_at_dispatch = disp_i.tag.ctx < ctx_t'(HOST_CTX) && enable_i &&
       mask_i[disp_i.profile] && !sweep_i && !flush_i;
   assign open_ctx = open_tag.ctx[CtxBits-1:0];
+  assign verd_match = verd_q[VerdictStages-1];
+  assign match_ctx = verd_ctx_q[VerdictStages-1];
+  assign match_pass = verd_pass_q[VerdictStages-1];
+
+  // Follow each verdict through the stages ahead of the match, with whether
+  // its context held a waiting entry at the handshake
+  assign verd_waiting = entry_q[verd_ctx] == EntryOpen || entry_q[verd_ctx] == EntryDropped;
+
+  always_comb begin
+    verd_in_flight = 1'b0;
+    for (int unsigned s = 0; s < VerdictStages; s++) begin
+      verd_in_flight |= verd_q[s] && verd_ctx_q[s] == verd_ctx;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verd_q <= 1'b0;
+      verd_q <= '0;
+      verd_expected_q <= '0;
     end else begin
-      verd_q <= verd_valid_i;
+      verd_q <= {verd_q[VerdictStages-2:0], verd_valid_i};
+      verd_expected_q <= {verd_expected_q[VerdictStages-2:0], verd_valid_i && verd_waiting};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    verd_ctx_q  <= verd_ctx;
-    verd_pass_q <= verd_i.pass;
+    verd_ctx_q  <= {verd_ctx_q[VerdictStages-2:0], verd_ctx};
+    verd_pass_q <= {verd_pass_q[VerdictStages-2:0], verd_i.pass};
+  end
+
+  // Give a context with a waiting entry no second verdict while its first is
+  // in the stages. The queue pairs by context, so the second would find the
+  // entry already matched.
+  always_comb begin
+    if (verd_valid_i && verd_waiting) begin
+      assume (!verd_in_flight);
+    end
   end
 
   // Apply the verdict matched now, the open, the add and then the flush
@@ -378,20 +410,20 @@ module ks_adapt_credit_formal
       waiting_d = counted_at_dispatch;
     end
 
-    if (verd_q) begin
-      unique case (entry_q[verd_ctx_q])
+    if (verd_match) begin
+      unique case (entry_q[match_ctx])
         EntryOpen: begin
-          if (verd_pass_q && !flush_i) begin
-            entry_d[verd_ctx_q] = EntryPassed;
+          if (match_pass && !flush_i) begin
+            entry_d[match_ctx] = EntryPassed;
             passed_d = passed_d + 1'b1;
           end else begin
-            entry_d[verd_ctx_q] = EntryNone;
+            entry_d[match_ctx] = EntryNone;
             drops_due = drops_due + 1'b1;
             frees = 1'b1;
           end
         end
         EntryDropped: begin
-          entry_d[verd_ctx_q] = EntryNone;
+          entry_d[match_ctx] = EntryNone;
           frees = 1'b1;
         end
         default: ;
@@ -452,7 +484,7 @@ module ks_adapt_credit_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!add_valid || add_due));
 
   // Check that the credit is high two cycles after an entry is freed, so
-  // three cycles after the verdict handshake that frees it
+  // five cycles after the verdict handshake that frees it
   logic [1:0] freed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -466,10 +498,29 @@ module ks_adapt_credit_formal
   credit_freed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!freed_q[1] || credit));
 
+  // Check the queue's pairing rules in this setting: a frame takes its entry
+  // while no verdict of its context is on its way to the match, and a verdict
+  // whose context held a waiting entry is matched
+  logic open_verdict_pending;
+
+  always_comb begin
+    open_verdict_pending = verd_valid_i && verd_ctx == open_ctx;
+    for (int unsigned s = 0; s + 1 < VerdictStages; s++) begin
+      open_verdict_pending |= verd_q[s] && verd_ctx_q[s] == open_ctx;
+    end
+  end
+
+  open_no_verdict_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!open_valid || !open_verdict_pending));
+
+  verdict_finds_entry_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!verd_expected_q[VerdictStages-1] ||
+      u_queue.matched));
+
   // Invariants that close the induction: the frame tracker against the
   // decoder, the entry of each context, the passed entries in verdict order,
-  // the counts on their way, and the credit seen while a counted frame waits
-  // for its first beat. They name the internals, so the script reads the
+  // the counts on their way, the verdicts in the stages, and the credit seen
+  // while a counted frame waits for its first beat. They name the internals, so the script reads the
   // queue's arrays as flops.
   localparam int unsigned EntryW = $clog2(Depth);
 
@@ -479,17 +530,29 @@ module ks_adapt_credit_formal
   logic [HeldW-1:0] entries_passed;
   logic [HeldW-1:0] contexts_held;
   logic [CtxBits-1:0] counting_ctx;
+  logic [NUM_CTX-1:0] verd_staged;
   logic counts_due;
   logic frame_ok;
   logic entries_ok;
   logic order_ok;
   logic counts_ok;
+  logic stages_ok;
   logic credit_ok;
 
   assign entry_valid = u_queue.valid_q;
   assign counting_ctx = entry_ctx[u_queue.counting_q];
   assign counts_due   = u_frame.opened_q || u_frame.beat_last_q || u_count.last_q != '0 ||
       u_count.done_q;
+
+  // Mark the contexts with a verdict in the stages
+  always_comb begin
+    verd_staged = '0;
+    for (int unsigned s = 0; s < VerdictStages; s++) begin
+      if (verd_q[s] && 32'(verd_ctx_q[s]) < NUM_CTX) begin
+        verd_staged[verd_ctx_q[s]] = 1'b1;
+      end
+    end
+  end
 
   // Check the frame tracker against the decoder and the contexts
   always_comb begin
@@ -525,8 +588,8 @@ module ks_adapt_credit_formal
         frame_ok &= c < HOST_CTX;
       end
     end
-    frame_ok &= 32'(last_ctx_q) < NUM_CTX && last_age_q != '0 && last_age_q <= AgeW'(VerdictCycles);
-    if (last_age_q != AgeW'(VerdictCycles)) begin
+    frame_ok &= 32'(last_ctx_q) < NUM_CTX && last_age_q != '0 && last_age_q <= AgeW'(CountCycles);
+    if (last_age_q != AgeW'(CountCycles)) begin
       frame_ok &= dec_q == DecIdle || dec_q == DecLoad && 32'(load_cycles_q) <= 32'(last_age_q);
     end
   end
@@ -546,7 +609,7 @@ module ks_adapt_credit_formal
       contexts_held += HeldW'(entry_q[c] == EntryOpen || entry_q[c] == EntryDropped);
       if (entry_q[c] == EntryOpen || entry_q[c] == EntryDropped) begin
         entries_ok &= c < HOST_CTX;
-        entries_ok &= ctx_q[c] != CtxFree || verd_q && verd_ctx_q == CtxBits'(c);
+        entries_ok &= ctx_q[c] != CtxFree || verd_staged[c];
       end
     end
     for (int unsigned e = 0; e < Depth; e++) begin
@@ -592,10 +655,9 @@ module ks_adapt_credit_formal
     end
   end
 
-  // Check the counts on their way and the verdict held for matching
+  // Check the counts on their way
   always_comb begin
     counts_ok = u_queue.counting_valid_q == (counts_due && !u_frame.open_valid_q) &&
-        u_queue.verd_valid_q == verd_q &&
         $countones({u_frame.beat_last_q, u_count.last_q, u_count.done_q}) <= 1;
     if (u_frame.beat_last_q) begin
       counts_ok &= last_age_q == AgeW'(1);
@@ -610,17 +672,40 @@ module ks_adapt_credit_formal
       counts_ok &= last_age_q == AgeW'(4);
     end
     if (u_frame.beat_last_q || u_count.last_q != '0 || u_count.done_q) begin
-      counts_ok &= !u_frame.opened_q && ctx_q[last_ctx_q] == CtxVerdict;
+      counts_ok &= !u_frame.opened_q &&
+          (ctx_q[last_ctx_q] == CtxVerdict || verd_staged[last_ctx_q]);
     end
     if (u_queue.counting_valid_q) begin
       counts_ok &= entry_valid[u_queue.counting_q] && !u_queue.counted_q[u_queue.counting_q] &&
           (entry_q[counting_ctx] == EntryOpen || entry_q[counting_ctx] == EntryDropped);
       counts_ok &= u_frame.opened_q ? counting_ctx == frame_ctx_q : counting_ctx == last_ctx_q;
     end
-    if (verd_q) begin
-      counts_ok &= u_queue.verd_q.tag.ctx == ctx_t'(verd_ctx_q) &&
-          u_queue.verd_q.pass == verd_pass_q && 32'(verd_ctx_q) < NUM_CTX;
-      counts_ok &= !(u_queue.counting_valid_q && counting_ctx == verd_ctx_q);
+  end
+
+  // Check each verdict in the stages against the queue's copy. A verdict in
+  // stage s that meets its frame's counts on their way is at least
+  // VerdictCycles + s + 1 cycles behind the last beat, and a frame of its
+  // context in the decoder is still loading.
+  always_comb begin
+    stages_ok = u_queue.verd_valid_q == verd_q;
+    for (int unsigned s = 0; s < VerdictStages; s++) begin
+      if (verd_q[s]) begin
+        stages_ok &= u_queue.verd_q[s].tag.ctx == ctx_t'(verd_ctx_q[s]) &&
+            u_queue.verd_q[s].pass == verd_pass_q[s] && 32'(verd_ctx_q[s]) < NUM_CTX;
+        stages_ok &= verd_expected_q[s] == (entry_q[verd_ctx_q[s]] == EntryOpen ||
+            entry_q[verd_ctx_q[s]] == EntryDropped);
+        if (u_queue.counting_valid_q && counting_ctx == verd_ctx_q[s]) begin
+          stages_ok &= 32'(last_age_q) >= VerdictCycles + s + 1;
+        end
+        if (dec_q != DecIdle && frame_ctx_q == verd_ctx_q[s]) begin
+          stages_ok &= dec_q == DecLoad && 32'(load_cycles_q) <= s + 1;
+        end
+        for (int unsigned r = s + 1; r < VerdictStages; r++) begin
+          if (verd_expected_q[s] || verd_expected_q[r]) begin
+            stages_ok &= !verd_q[r] || verd_ctx_q[r] != verd_ctx_q[s];
+          end
+        end
+      end
     end
   end
 
@@ -650,6 +735,9 @@ module ks_adapt_credit_formal
 
   counts_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (counts_ok));
+
+  stages_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (stages_ok));
 
   credit_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (credit_ok));
