@@ -3,7 +3,7 @@
 # counted frame is dropped once wherever it is dropped, the credit comes back
 # two cycles after an entry is freed, no verdict of a context is on its way
 # when a frame of it opens an entry, and a verdict finds its context's
-# waiting entry
+# waiting entry once that frame's counts are in
 [options]
 mode prove
 timeout 120

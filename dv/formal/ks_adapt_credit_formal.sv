@@ -517,6 +517,11 @@ module ks_adapt_credit_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!verd_expected_q[VerdictStages-1] ||
       u_queue.matched));
 
+  // Check that a verdict is matched only once its frame's counts are in
+  match_counted_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!u_queue.matched ||
+      u_queue.counted_q[u_queue.match_entry]));
+
   // Invariants that close the induction: the frame tracker against the
   // decoder, the entry of each context, the passed entries in verdict order,
   // the counts on their way, the verdicts in the stages, and the credit seen
