@@ -1604,10 +1604,13 @@ inputs:
   its dispatch and no staging rows return. A context is dispatched only when
   it has no frame between dispatch and verdict and holds no queue entry,
   because recovery dispatches a context again far later than a passed frame
-  waits for its add. A converged host frame may get its verdict from four
+  waits for its add. A converged host frame may get its verdict from two
   cycles after its last beat, and a context with no frame in the decoder may
-  get verdicts that match no entry. The flush, the add ready, the pass bits
-  and the settings are free.
+  get verdicts that match no entry. A context whose entry waits for its
+  verdict gets no second verdict while the first is in the queue's three
+  stages, because the queue pairs by context and checks that such a verdict
+  finds the entry. The flush, the add ready, the pass bits and the settings
+  are free.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue
@@ -1671,25 +1674,35 @@ written while it is read, and is read only within its rows. The script
 deletes the index RAMs, so that their read data is free, and abc pdr closes
 the proof without harness invariants.
 
-The credit proof checks the credit where it matters, at the queue. Every
-open must find a free entry, the frames that the frame tracker and the queue
-drop in a cycle must add up to the counted frames that drop in it, and an
-add must find a passed frame. ``credit_o`` must be high two cycles after an
-entry is freed, which is three cycles after the verdict handshake that frees
-it or two cycles after an add. Note that the credit can fall in mid-payload.
-When a frame's own open takes the last free entry, ``credit_o`` falls two
-cycles after the open while the frame's beats go on. The soft decoder looks
-at the credit only before the first beat, so no payload is held. Because the
-credit lags the opens by two cycles, it depends on the next frame's result
-coming at least three cycles after its dispatch. The proof allows three, and
-a bounded run of the same harness with two overflows the queue 18 cycles
-after reset.
+The credit proof checks the credit where it matters, at the queue. Every open
+must find a free entry, the frames that the frame tracker and the queue drop
+in a cycle must add up to the counted frames that drop in it, and an add must
+find a passed frame. ``credit_o`` must be high two cycles after an entry is
+freed, which is five cycles after the verdict handshake that frees it or two
+cycles after an add. The proof also checks the queue's pairing rules with the
+real count pipeline: no verdict of a context is on its way to the match when a
+frame of that context opens its entry, a verdict whose context holds a waiting
+entry is matched, and only once that frame's counts are in. The open rule
+follows from the dispatch rule and needs no assumption of its own. A bounded
+run fails the open check when verdicts may come while the frame is in the
+decoder, and the verdict check when a second verdict may follow the first
+within the stages. Note that the credit can fall in mid-payload. When a
+frame's own open takes the last free entry, ``credit_o`` falls two cycles
+after the open while the frame's beats go on. The soft decoder looks at the
+credit only before the first beat, so no payload is held. Because the credit
+lags the opens by two cycles, it depends on the next frame's result coming at
+least three cycles after its dispatch. The proof allows three, and a bounded
+run of the same harness with two overflows the queue 18 cycles after reset. A
+verdict at t + 2 is the earliest that the queue accepts. With t + 1 allowed, a
+bounded run finds a one-beat frame whose verdict meets its own open, and
+without that check a verdict matched before its counts are in.
 
 To close the induction, the credit harness adds invariants: the frame
 tracker's state against the decoder and the contexts, every entry against
 its context's state with one entry a context, the passed entries in verdict
-order, the counts on their way against the age of the last beat, and a free
-entry for a counted frame whose credit the decoder has seen. The entry
+order, the counts on their way against the age of the last beat, each
+verdict in the stages against the queue's copy and the counts still due, and
+a free entry for a counted frame whose credit the decoder has seen. The entry
 arrays are read as flops, as in ``adapt_queue``, and the dispatch rule also
 names them.
 
@@ -1728,9 +1741,10 @@ on the faulty copy gave the counterexample. For ``adapt_credit`` the bounded
 run left out the invariants and held still the inputs that its fault does
 not need (for example no sweep, no member contexts and only converged
 results), because the full run does not reach the needed depth in minutes.
-``adapt_frame`` and ``adapt_credit`` were measured on a77494b on the same
-shared machine (load average 10 to 20), alone and as ``make formal`` runs
-them with ``FORMAL_JOBS=2`` (94 s for all proofs).
+``adapt_frame`` was measured on a77494b on the same shared machine (load
+average 10 to 20), and ``adapt_queue`` and ``adapt_credit`` on 865a8bf (load
+average about 5), alone and as ``make formal`` runs them with
+``FORMAL_JOBS=2`` (106 s for all proofs).
 
 .. list-table::
    :header-rows: 1
@@ -1848,7 +1862,7 @@ them with ``FORMAL_JOBS=2`` (94 s for all proofs).
      - ``ks_adapt_queue``, 4 entries, contexts 0 to 7
      - Every counted frame is dropped once, in the cycle that ``drop_o`` reports it, or added once, in verdict order and with its own key. A passed frame is offered until it is taken or flushed. ``room_o`` and ``queued_o`` follow the entries held, and ``room_o`` is high in the cycle after a verdict or an add frees an entry. A verdict that came two cycles after its frame's last payload beat is matched only once the frame's counts are in
      - prove, ``smtbmc bitwuzla``, k-induction of depth 4
-     - 18 s alone, 35 s four at a time
+     - 19 s alone, 18 s two at a time
      - yes: a passed verdict of a dropped entry added (``add_passed_a``, ``add_key_a``), an entry already dropped counted again at a flush or at its failed verdict (``drops_exact_a``), the room registered from the old fill (``room_a``), an entry added in its match cycle also queued for a later add (``add_passed_a``)
    * - ``adapt_frame``
      - ``ks_adapt_frame``, contexts 0 to 3 with 2 host contexts, Z up to 4 (three index rows)
@@ -1858,10 +1872,10 @@ them with ``FORMAL_JOBS=2`` (94 s for all proofs).
      - yes: credit registered from the old counted bit (``credit_a``), sweep ignored at dispatch (``credit_uncounted_a``), every beat opening an entry (``open_a``, ``frame_events_a``), open raised in a flush cycle (``frame_end_a``), failed result not dropped (``drop_a``), key from profile 0's group (``open_fields_a``), payload bits off by seven (``beat_bits_a``), index read while loading (``index_exclusive_a``), beat number restarting at 3 (``index_row_a``), credit held low in beat cycles (``credit_room_a``)
    * - ``adapt_credit``
      - ``ks_adapt_frame``, ``ks_adapt_count`` and ``ks_adapt_queue``, contexts 0 to 5 with 5 host contexts, Z up to 2
-     - Every open finds a free entry. Each counted frame is dropped once, in the frame tracker or in the queue, and only passed frames are added. ``credit_o`` is high two cycles after an entry is freed
+     - Every open finds a free entry. Each counted frame is dropped once, in the frame tracker or in the queue, and only passed frames are added. ``credit_o`` is high two cycles after an entry is freed. No verdict of a context is on its way when a frame of that context opens an entry, and a verdict whose context holds a waiting entry is matched once the frame's counts are in
      - prove, ``smtbmc bitwuzla``, k-induction of depth 4
-     - 12 s alone, 13 s two at a time
-     - yes: room registered from the old fill (``open_free_a``), room one cycle late after a free (``credit_freed_a``), opened frame dropped again by the frame tracker at a flush (``drops_a``), dropped entry counted again at a flush (``drops_a``), passed verdict of a dropped entry added (``add_passed_a``)
+     - 11 s alone, 16 s two at a time
+     - yes: room registered from the old fill (``open_free_a``), room one cycle late after a free (``credit_freed_a``), opened frame dropped again by the frame tracker at a flush (``drops_a``), dropped entry counted again at a flush (``drops_a``), passed verdict of a dropped entry added (``add_passed_a``). With the three verdict stages: credit taken from the room of two cycles (``credit_freed_a``), room held high for a cycle after the queue fills (``open_free_a``), verdict matched a stage early (``drops_a``, ``match_counted_a``)
 
 Mutants
 -------
