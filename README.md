@@ -210,7 +210,7 @@ targets.
 | Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
 | Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
 | Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.87% of branches; client 99.91%, 99.87%; 125 named cover points hit, on e6b501d | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, in 94 s with two at a time, on a77494b | `make formal` |
+| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, in 106 s with two at a time, on 865a8bf | `make formal` |
 | Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on e6b501d | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
@@ -378,9 +378,10 @@ found by a probe or a review, with its reason.
   quickest verdict comes four cycles after it (write queue, write response,
   response queue, verdict register), which leaves two cycles of margin. The
   unit asserts that the counts are in before the match
-  (`counts_before_verdict_a`), the proof `adapt_queue` allows a verdict two
-  cycles after the last beat, and the unit test `verdict_gap` runs at that
-  limit. No proof covers the post-decode check's side of the contract.
+  (`counts_before_verdict_a`), the proofs `adapt_queue` and `adapt_credit`
+  allow a verdict two cycles after the last beat (`adapt_credit` with the
+  real count pipeline), and the unit test `verdict_gap` runs at that limit.
+  No proof covers the post-decode check's side of the contract.
 - A passed frame's add comes three cycles after its verdict and the update
   starts three cycles after the add, so for three cycles the status reads
   `QUEUE` = 0 and `UPDATE` = 0 although an update is about to start.
@@ -388,8 +389,11 @@ found by a probe or a review, with its reason.
   more than three cycles apart.
 - The queue pairs a verdict with a frame by context, so no verdict of a
   context may be on its way to the match when a frame of that context opens
-  an entry. Recovery's timing keeps them far apart, and the queue asserts it
-  (`open_no_verdict_a`) in simulation only.
+  an entry, and a context waiting for its verdict gets no second one while
+  the first is in the delay stages. Recovery's timing keeps them far apart.
+  The queue asserts both in simulation (`open_no_verdict_a`,
+  `verdict_finds_entry_a`), and `adapt_credit` proves the first from its
+  dispatch rule but takes the second as an assumption.
 - The update rule takes its class totals from the decoded payload, so
   payloads of only zeros or only ones lean every index towards the other
   value (h_i = 1,000 and T = 4,096 give d_i = -33, which is -2 at a gain of
