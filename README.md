@@ -304,6 +304,7 @@ insertion delay:
 | Tracker, full size, on the shared banked line memory | 12d6784 | 18,554 | 20,475 of 20,475 | 0 | +453.2 / +1,074.9 ps | +65.9 / +25.2 ps | pass |
 | Media health monitor, 1,024 sets, first attempt (macros 4 um apart) | d378a2a | not reported | not routed | 10,974 after the first pass | not reached | not reached | stopped when the router ran out of memory |
 | Media health monitor, 1,024 sets, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 36,197 of 36,197 | 0 | +661.2 / +1,257.5 ps | +57.8 / +26.2 ps | pass |
+| Media health monitor, 1,024 sets, on the shared banked line memory | e6b501d | 32,635 | 34,798 of 34,798 | 0 | +578.2 / +1,271.0 ps | +57.2 / +21.2 ps | pass |
 | Registers, full size | 548bcf3 | 33,187 | 33,389 of 33,389 | 0 | +620.3 / +1,311.1 ps | +80.7 / +30.0 ps | pass |
 | Registers, full size, with the health registers | cdc536a | 36,443 | 36,657 of 36,657 | 0 | +674.1 / +908.0 ps | +83.7 / +37.9 ps | pass |
 | Profile, full size | 88b9eb3 | 15,607 before layout | not routed | not reached | +16.17 ps WC after global route | -10.98 ps BC after global route | stopped in detailed routing |
@@ -425,12 +426,13 @@ found by a probe or a review, with its reason.
   attempt, with the macros 4 um apart, left 10,974 routing violations after
   the first pass of detailed routing, and its router was stopped by the
   kernel at 18 GB. The second attempt's router held about 15 GB, so it
-  cannot run beside a build of the top-level testbench on this machine. The
-  monitor on the shared banked line memory (`rtl/lib/ks_ram_banked.sv`) was
-  synthesized (`make syn-health`, 23ada26) but not laid out again. The
-  register file, post-decode, recovery's event pipeline and the tracker on
-  the banked memory were laid out again with the health registers and taps,
-  and each passes.
+  cannot run beside a build of the top-level testbench on this machine. On
+  the shared banked line memory (`rtl/lib/ks_ram_banked.sv`) the monitor
+  passed layout on its first attempt (`make pnr PNR_UNITS=health`, e6b501d,
+  +578.2 ps of setup at WC and +21.2 ps of hold at BC), with its router at
+  19.5 GB. The register file, post-decode, recovery's event pipeline and the
+  tracker on the banked memory were laid out again with the health registers
+  and taps, and each passes.
 - The health table's proof (`health_table`, two sets, k-induction of depth
   4) takes the set memory's read-after-write (`ram_read_a`) as given, because
   the proof cannot name the memory's words, and every health unit run checks

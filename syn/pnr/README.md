@@ -310,6 +310,7 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `tracker`, on the shared banked line memory | 12d6784 | 18,554 | 32 | 11,205.9 | 37,724.9 | 20,475 of 20,475 | 0 | +453.2 / 0.0 | +65.9 / 0.0 | +1,074.9 / 0.0 | +25.2 / 0.0 | pass |
 | `health`, first attempt (macros 4 um apart) | d378a2a | not reported | 32 | not reported | core 42,808 | not routed | 10,974 after the first pass | not reached | not reached | not reached | not reached | stopped |
 | `health`, second attempt (macros 12 um apart) | 3d3888b | 34,030 | 32 | 13,346.8 | 44,526.1 | 36,197 of 36,197 | 0 | +661.2 / 0.0 | +57.8 / 0.0 | +1,257.5 / 0.0 | +26.2 / 0.0 | pass |
+| `health`, on the shared banked line memory | e6b501d | 32,635 | 32 | 13,267.1 | 44,568.7 | 34,798 of 34,798 | 0 | +578.2 / 0.0 | +57.2 / 0.0 | +1,271.0 / 0.0 | +21.2 / 0.0 | pass |
 | `regs` | 548bcf3 | 33,187 | 0 | 4,136.4 | 9,629.1 | 33,389 of 33,389 | 0 | +620.3 / 0.0 | +80.7 / 0.0 | +1,311.1 / 0.0 | +30.0 / 0.0 | pass |
 | `regs`, with the health registers | cdc536a | 36,443 | 0 | 4,448.5 | 10,217.8 | 36,657 of 36,657 | 0 | +674.1 / 0.0 | +83.7 / 0.0 | +908.0 / 0.0 | +37.9 / 0.0 | pass |
 | `profile`, third attempt | 548bcf3 | 24,979 | 27 | 82,439.1 | 208,195.1 | 25,714 of 25,714 | 0 | -286.9 / -696.0 | +74.1 / 0.0 | +587.3 / 0.0 | +11.6 / 0.0 | fail |
@@ -350,6 +351,14 @@ attempt spaces the macros 12 um apart, as the tracker's and the profile's
 are, on the RTL of this release (3d3888b, whose health RTL is that of
 e67b6e7). It took 98 minutes in all on two threads, left no routing violation, and
 its router held about 15 GB.
+
+The monitor on the shared banked line memory (`ks_ram_banked`, e6b501d)
+passed on its first attempt with the same macro spacing. Its worst setup path
+at WC runs from the table's forwarding select (`u_table.u_from_commit_q`) into
+the compare line register (`c_line_q`), and its worst hold path at BC from a
+bank's registered write set into one line macro. It took 59 minutes on 4
+cores, 44 of them in detailed routing, and its router peaked at 19.5 GB, so
+it cannot run beside any other large build on this machine.
 
 The worst setup path of `stripe` runs from the beat count register into the
 CRC's beat term register, and its worst hold path at BC from the write
