@@ -200,18 +200,18 @@ targets.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | at least 9.602 GB/s over five seeds (seed 231, at 3.11 iterations; 10.177 GB/s on seed 131), on fbc3cfe, each seed's figure in `doc/test_plan.rst` | `make test` (top-level `throughput` and `throughput_2` to `throughput_5`, which fail below 9 GB/s or 3.0 iterations) |
+| Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | at least 9.602 GB/s over five seeds (seed 231, at 3.11 iterations; 10.177 GB/s on seed 131), on fbc3cfe and again on 969b491, each seed's figure in `doc/test_plan.rst` | `make test` (top-level `throughput` and `throughput_2` to `throughput_5`, which fail below 9 GB/s or 3.0 iterations) |
 | Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d and again on 3e1be89 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
 | Soft read input rate, one seven-strobe plane of 152 beats, with every decoder loading | none stated | 1.000 beats a cycle | `make test` (staging `rate`, which fails below 1.0) |
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
-| Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
-| Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 | `make test` (top-level `throughput_adapt`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.87% of branches; client 99.91%, 99.87%; 125 named cover points hit, on e6b501d | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, in 106 s with two at a time, on 865a8bf | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on e6b501d | `make mutants` |
+| Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe and again on 969b491 | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
+| Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 and again on 969b491 | `make test` (top-level `throughput_adapt`) |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.87% of branches; client 99.91%, 99.87%; 126 named cover points hit, on 969b491 | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, four at a time, the longest (`health_table_cover`) in 84 s, in the clean-clone CI run on 969b491 | `make formal` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on 969b491 | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
@@ -652,15 +652,11 @@ found by a probe or a review, with its reason.
   by a model that reports a wrong CRC outcome.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
-- A clean-clone run of `.ci/run` with an empty HOME on ba622ff, on 8 cores
-  beside synthesis runs, passed `make lint`, `make elab` and `make test`
-  (12,690 checks, with `recovery_bound_2` and `recovery_bound_3` on both
-  builds and `recovery_bound` on the client build known failing), and its
-  `make coverage` failed on one exclusion: the LLR table's default arm,
-  which random initial state now reaches. 5852455 drops that exclusion, and
-  the coverage check run again on the same data passed. `make formal` then
-  passed 18 of 18 in the same clone. `make mutants` then killed 40 of
-  its 42 rows, with m24 and m38 waived, in the same clone (773 s for the
-  two targets). `throughput_adapt` was
-  added after ba622ff and run alone (pass), and the other later commits
-  change only documents and the coverage exclusion list.
+- A clean-clone run of `.ci/run` with an empty HOME on 969b491, on 8 cores
+  with nothing beside it, passed in 2,179 s: `make test` in 1,146 s (12,703
+  checks, with `recovery_bound_2` and `recovery_bound_3` on both builds and
+  `recovery_bound` on the client build known failing), `make coverage`,
+  `make formal` (20 of 20) and `make mutants` (40 killed, 2 waived, 803 s).
+  That is more than the 30 minutes aimed at, and the enterprise top-level
+  suite sets the length of the test step. The later commits change only
+  documents.
