@@ -254,6 +254,8 @@ parasitics:
 | Enterprise top with the encoder and the health monitor, decoders, staging and recovery as black boxes | 322,611 | 136 | +536.7 ps | `make syn-ent` (its `enterprise_bb` row) | afb66e0 |
 | Enterprise build whole, version 1.2 with the monitor, unit netlists linked into the top | 1,980,843 | 731 | +536.7 ps | `make syn-ent` (units and link in one run) | afb66e0 |
 | Client build whole, version 1.2 with the monitor | 853,749 | 314 | +498.2 ps | `make syn-client` | afb66e0 |
+| Enterprise top with the encoder, the health monitor and the LLR adaptation unit, decoders, staging and recovery as black boxes | 378,752 | 145 | +99.7 ps | `make syn-ent` (its `enterprise_bb` row) | 1999f1d |
+| Enterprise build whole, version 1.3 with the LLR adaptation unit, unit netlists linked into the top | 2,042,519 | 764 | +99.7 ps | `make syn-ent` (units and link in one run) | 1999f1d |
 
 The RTL of every unit but the tracker is the same on 8a1eb0a, e79d039 and
 63e2a54 except for the RAM branch of `ks_fifo`, which the 8a1eb0a units do
@@ -286,6 +288,20 @@ registers were synthesized again on the commits named. The client build
 was synthesized whole on afb66e0, after the enterprise runs and with no
 layout beside it. Its worst path is the same profile list address
 (+498.2 ps), and the next runs inside recovery (+904.1 ps).
+
+On 1999f1d, the RTL of version 1.3, `make syn-ent` synthesized the four
+units and the enterprise top with the adaptation unit again and linked
+them. The units came out as in their own rows. The worst path of the top
+and of the linked build is again the profile list address, from the open
+profile register (`open_profile_q`) into an address pin of the list's
+macro, but at +99.7 ps, under the +350 ps that a unit must keep before
+placement. Two unbuffered nets at its end, an inverter driving 23 loads
+and an AO21 driving 15 macro pins, take 1,035 ps of it, and placement
+would buffer them. Even so, the address logic ahead of them grew with the
+profile's set write port (the profile alone went from +802.2 ps to
++629.2 ps), and the path has to be shortened in the RTL. The next worst
+path is +733.0 ps inside the soft decoder, and the adaptation unit's worst
+in the top is +903.5 ps.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
 (`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of
@@ -357,10 +373,16 @@ found by a probe or a review, with its reason.
   more than the 40,000 cells that a unit may have to be laid out whole, so
   it was not laid out. Its 16 population counts of 256 bits hold most of
   its cells, and no reduced size was laid out either.
-- The whole builds were synthesized with the monitor (version 1.2) but not
-  with the LLR adaptation unit, which is synthesized alone. The register
-  file with the adaptation registers was synthesized (`make syn-regs`,
-  12d6784) but not laid out again, and neither `make gate` nor
+- The enterprise build with the LLR adaptation unit misses the +350 ps
+  that the project keeps before placement: `make syn-ent` on 1999f1d gives
+  +99.7 ps, on the profile list address into its macro in the top (it was
+  +536.7 ps in version 1.2). About 1 ns of the path is two unbuffered nets
+  to 23 and 15 loads, but the address logic also grew with the profile's
+  set write port, and no RTL change for it is made in this release. The
+  client build was not synthesized whole with the adaptation unit. The
+  register file with the adaptation registers was synthesized
+  (`make syn-regs`, 12d6784) but not laid out again, the profile was not
+  laid out again with its set write port, and neither `make gate` nor
   `make accuracy` was run on the RTL of version 1.3.
 - The adaptation unit's proofs (`adapt_queue`, `adapt_frame` and
   `adapt_credit`) cover the verdict queue, the frame tracker and the two

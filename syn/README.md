@@ -125,6 +125,8 @@ target, and `make synth` has not been run end to end.
 | `ks_ldpc_ent` top with the monitor, four units as black boxes | `make syn-ent` | afb66e0 | 322,611 | 136 | +536.7 | 54,430 |
 | `ks_ldpc_ent` linked whole (version 1.1, without the monitor) | `make syn-ent-link` (units of `make syn-ent` on e0413a1) | 58e5cf4 | 1,942,442 | 699 | +424.8 | 266,442 |
 | `ks_ldpc_ent` linked whole (version 1.2 with the monitor) | `make syn-ent` | afb66e0 | 1,980,843 | 731 | +536.7 | 274,908 |
+| `ks_ldpc_ent` top with the monitor and the adaptation unit, four units as black boxes | `make syn-ent` | 1999f1d | 378,752 | 145 | +99.7 | 61,733 |
+| `ks_ldpc_ent` linked whole (version 1.3 with the adaptation unit) | `make syn-ent` | 1999f1d | 2,042,519 | 764 | +99.7 | 285,677 |
 | `ks_ldpc_ent` linked, soft decoder as a black box | `make syn-enterprise-part` | older RTL, before d137a4c | 1,444,746 | 453 | +530.6 | 183,911 |
 
 The rows taken on 58e5cf4, e0413a1 and 63e2a54 hold the RTL of their
@@ -162,6 +164,20 @@ ready (`arready_i`) into the fetch stage's room count (16 stages); on
 e0413a1 the same path had 11 stages and +1,118.5 ps with the same fetch
 RTL, so the mapping, not the change, made it longer. The partial
 linked run predates d137a4c and has not been run again.
+
+On 1999f1d `make syn-ent` (`KS_SYN_JOBS=3`, 23 minutes, no layout beside
+it) synthesized the hard decoder, soft decoder, staging, recovery and the top
+with the adaptation unit again. The units came out as in their own rows
+(the soft decoder as on 628e1cd). The top's and the linked build's worst
+path is the profile list address, from `open_profile_q` through 24 stages
+into `addr_in` of the list's `fakeram7_2048x39` macro, with +99.7 ps. Its
+last two cells are an inverter with 23 loads (79 fF, 527 ps) and an AO21
+with 15 macro pins (75 fF, 507 ps), which synthesis leaves unbuffered. The
+same path had +536.7 ps on afb66e0, and the profile alone lost 173 ps to the
+set write port, so the RTL of that address must be shortened before the
+enterprise build keeps its +350 ps. The next paths are inside the soft
+decoder (+733.0 ps) and recovery (+773.6 ps), and none of the ten worst
+crosses a unit boundary.
 
 The soft decoder row was taken on 628e1cd, with the payload credit that the
 adaptation unit gives it (c555c6e). Its worst path is the one that the linked
