@@ -1611,6 +1611,9 @@ inputs:
   stages, because the queue pairs by context and checks that such a verdict
   finds the entry. The flush, the add ready, the pass bits and the settings
   are free.
+  Both harnesses take the decoder's rules from one model of its taps
+  (``ks_adapt_dec_env``), whose ``LOAD_CYCLES`` sets the least distance from
+  a dispatch to its result.
 
 The pool and intake proofs take the FIFO facts that they need as given (a free
 list or recycle list returns only what entered it, and the pending queue

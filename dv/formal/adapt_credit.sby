@@ -15,7 +15,7 @@ smtbmc bitwuzla
 
 [script]
 # Read the entry arrays as flops, so that the dispatch rule can name them
-read_slang --no-implicit-memories -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_adapt_pkg.sv ks_ram_1r1w.sv ks_fifo.sv ks_ram_sp.sv ks_adapt_frame.sv ks_adapt_count.sv ks_adapt_queue.sv ks_adapt_credit_formal.sv --top ks_adapt_credit_formal
+read_slang --no-implicit-memories -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_adapt_pkg.sv ks_adapt_env_pkg.sv ks_ram_1r1w.sv ks_fifo.sv ks_ram_sp.sv ks_adapt_frame.sv ks_adapt_count.sv ks_adapt_queue.sv ks_adapt_dec_env.sv ks_adapt_credit_formal.sv --top ks_adapt_credit_formal
 prep -top ks_adapt_credit_formal
 delete t:ks_formal_free*
 # Free the index buffer's read data, which reaches only the counts
@@ -29,6 +29,7 @@ opt -fast
 ks_formal_free.sv
 ../../rtl/ks_pkg.sv
 ../../rtl/adapt/ks_adapt_pkg.sv
+ks_adapt_env_pkg.sv
 ../../rtl/lib/ks_assert.svh
 ../../rtl/lib/ks_ram_1r1w.sv
 ../../rtl/lib/ks_fifo.sv
@@ -36,4 +37,5 @@ ks_formal_free.sv
 ../../rtl/adapt/ks_adapt_frame.sv
 ../../rtl/adapt/ks_adapt_count.sv
 ../../rtl/adapt/ks_adapt_queue.sv
+ks_adapt_dec_env.sv
 ks_adapt_credit_formal.sv

@@ -10,7 +10,7 @@ timeout 60
 abc pdr
 
 [script]
-read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_adapt_pkg.sv ks_ram_1r1w.sv ks_fifo.sv ks_ram_sp.sv ks_adapt_frame.sv ks_adapt_frame_formal.sv --top ks_adapt_frame_formal
+read_slang -DFORMAL --empty-blackboxes -I. ks_formal_free.sv ks_pkg.sv ks_adapt_pkg.sv ks_adapt_env_pkg.sv ks_ram_1r1w.sv ks_fifo.sv ks_ram_sp.sv ks_adapt_frame.sv ks_adapt_dec_env.sv ks_adapt_frame_formal.sv --top ks_adapt_frame_formal
 prep -top ks_adapt_frame_formal
 delete t:ks_formal_free*
 # Free the index buffer's read data, which no check reads
@@ -26,9 +26,11 @@ opt -fast
 ks_formal_free.sv
 ../../rtl/ks_pkg.sv
 ../../rtl/adapt/ks_adapt_pkg.sv
+ks_adapt_env_pkg.sv
 ../../rtl/lib/ks_assert.svh
 ../../rtl/lib/ks_ram_1r1w.sv
 ../../rtl/lib/ks_fifo.sv
 ../../rtl/lib/ks_ram_sp.sv
 ../../rtl/adapt/ks_adapt_frame.sv
+ks_adapt_dec_env.sv
 ks_adapt_frame_formal.sv

@@ -3,6 +3,7 @@
 module ks_adapt_credit_formal
   import ks_pkg::*;
   import ks_adapt_pkg::*;
+  import ks_adapt_env_pkg::*;
 #(
     parameter int unsigned HOST_CTX = 5,
     parameter int unsigned NUM_CTX = 6,
@@ -36,7 +37,6 @@ module ks_adapt_credit_formal
 
   localparam int unsigned Rows = index_rows(MAX_Z);
   localparam int unsigned MaxBytes = Rows * BeatBytes;
-  localparam int unsigned PayloadBitsW = PayloadBytesW + 3;
   localparam int unsigned LoadCountW = $clog2(LOAD_CYCLES + 1);
   localparam int unsigned Depth = AdaptQueueDepth;
   localparam int unsigned HeldW = $clog2(Depth + 1);
@@ -144,14 +144,7 @@ module ks_adapt_credit_formal
   end
 
   // Soft decoder as the taps see it
-  typedef enum logic [1:0] {
-    DecIdle = 2'd0,
-    DecLoad = 2'd1,
-    DecWait = 2'd2,
-    DecPay  = 2'd3
-  } dec_state_e;
-
-  dec_state_e dec_q, dec_d;
+  dec_state_e dec_q;
   logic [LoadCountW-1:0] load_cycles_q;
   logic [CtxBits-1:0] frame_ctx_q;
   logic [BeatIndexW-1:0] beat_q;
@@ -159,62 +152,39 @@ module ks_adapt_credit_formal
   logic failed;
   logic converged;
   logic last;
-  logic pay_start;
   logic [CtxBits-1:0] disp_ctx;
   logic [CtxBits-1:0] verd_ctx;
 
-  assign failed = res_valid_i && !res_converged_i;
-  assign converged = res_valid_i && res_converged_i;
-  assign last = pay_valid_i && pay_i.last;
   assign disp_ctx = disp_i.tag.ctx[CtxBits-1:0];
   assign verd_ctx = verd_i.tag.ctx[CtxBits-1:0];
 
-  // The decoder looks at the credit from its result handshake until the
-  // first cycle in which it is high, and offers the first beat later
-  assign pay_start = (converged || dec_q == DecWait) && credit;
-
-  always_comb begin
-    dec_d = dec_q;
-    if (failed || last) begin
-      dec_d = DecIdle;
-    end
-    if (converged) begin
-      dec_d = pay_start ? DecPay : DecWait;
-    end
-    if (dec_q == DecWait && pay_start) begin
-      dec_d = DecPay;
-    end
-    if (disp_valid_i) begin
-      dec_d = DecLoad;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_q <= DecIdle;
-      load_cycles_q <= LoadCountW'(LOAD_CYCLES);
-      beat_q <= '0;
-    end else begin
-      dec_q <= dec_d;
-      if (disp_valid_i) begin
-        load_cycles_q <= LoadCountW'(1);
-      end else if (load_cycles_q != LoadCountW'(LOAD_CYCLES)) begin
-        load_cycles_q <= load_cycles_q + 1'b1;
-      end
-      if (pay_valid_i) begin
-        beat_q <= pay_i.last ? '0 : beat_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (disp_valid_i) begin
-      frame_ctx_q <= disp_ctx;
-    end
-    if (pay_valid_i) begin
-      bytes_q <= pay_i.bytes;
-    end
-  end
+  // The specification gives eight cycles from the dispatch to the first
+  // staging row. Allow the result from three cycles after the dispatch, the
+  // fewest with which the credit, two cycles behind the opens, still counts
+  // the previous frame's entry.
+  ks_adapt_dec_env #(
+      .CTX_BITS   (CtxBits),
+      .MAX_Z      (MAX_Z),
+      .LOAD_CYCLES(LOAD_CYCLES)
+  ) u_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .disp_valid_i   (disp_valid_i),
+      .disp_i         (disp_i),
+      .res_valid_i    (res_valid_i),
+      .res_converged_i(res_converged_i),
+      .pay_valid_i    (pay_valid_i),
+      .pay_i          (pay_i),
+      .credit_i       (credit),
+      .state_o        (dec_q),
+      .load_cycles_o  (load_cycles_q),
+      .frame_ctx_o    (frame_ctx_q),
+      .beat_o         (beat_q),
+      .bytes_o        (bytes_q),
+      .failed_o       (failed),
+      .converged_o    (converged),
+      .last_o         (last)
+  );
 
   // Follow each context from its dispatch to its verdict, and the age of the
   // last beat until its frame's counts reach the queue
@@ -269,7 +239,7 @@ module ks_adapt_credit_formal
     end
   end
 
-  // Hold the taps to the rules of the specification
+  // Hold the other taps to the rules of the specification
   always_comb begin
     // Contexts 0 to NUM_CTX - 1, of which HOST_CTX are host contexts, and no
     // context with two frames between dispatch and verdict
@@ -283,32 +253,6 @@ module ks_adapt_credit_formal
     // waits for its add, so the context's entry is free by then
     if (disp_valid_i) begin
       assume (!disp_held);
-    end
-
-    // The decoder takes the next dispatch only after the frame's last
-    // payload beat or failed result, in that cycle at the earliest
-    if (disp_valid_i) begin
-      assume (dec_q == DecIdle || failed || last);
-    end
-
-    // One result a frame, after its load. The specification gives eight
-    // cycles from the dispatch to the first staging row. Allow the result
-    // from three cycles after the dispatch, the fewest with which the credit,
-    // two cycles behind the opens, still counts the previous frame's entry.
-    if (res_valid_i) begin
-      assume (dec_q == DecLoad && load_cycles_q == LoadCountW'(LOAD_CYCLES));
-    end
-
-    // A converged frame's payload starts after the credit was seen high,
-    // with the frame's context, one codeword at most and last on beat
-    // ceil(K / 256) - 1
-    if (pay_valid_i) begin
-      assume (dec_q == DecPay);
-      assume (pay_i.ctx == ctx_t'(frame_ctx_q));
-      assume (pay_i.bytes != '0 && pay_i.bytes <= PayloadBytesW'(MaxBytes));
-      assume (beat_q == '0 || pay_i.bytes == bytes_q);
-      assume (pay_i.last == (PayloadBitsW'(beat_q + 1'b1) * PayloadBitsW'(BeatBytes) >=
-                             PayloadBitsW'(pay_i.bytes)));
     end
 
     // One verdict for each converged host frame, from two cycles after its

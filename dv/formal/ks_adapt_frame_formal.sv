@@ -3,6 +3,7 @@
 module ks_adapt_frame_formal
   import ks_pkg::*;
   import ks_adapt_pkg::*;
+  import ks_adapt_env_pkg::*;
 #(
     parameter int unsigned HOST_CTX = 2,
     parameter int unsigned MAX_Z = 4,
@@ -37,7 +38,6 @@ module ks_adapt_frame_formal
 );
 
   localparam int unsigned Rows = index_rows(MAX_Z);
-  localparam int unsigned MaxBytes = Rows * BeatBytes;
   localparam int unsigned PayloadBitsW = PayloadBytesW + 3;
   localparam int unsigned LoadCountW = $clog2(LOAD_CYCLES + 1);
 
@@ -100,14 +100,7 @@ module ks_adapt_frame_formal
   end
 
   // Soft decoder as the taps see it
-  typedef enum logic [1:0] {
-    DecIdle = 2'd0,
-    DecLoad = 2'd1,
-    DecWait = 2'd2,
-    DecPay  = 2'd3
-  } dec_state_e;
-
-  dec_state_e dec_q, dec_d;
+  dec_state_e dec_q;
   logic [LoadCountW-1:0] load_cycles_q;
   logic [CTX_BITS-1:0] frame_ctx_q;
   logic [BeatIndexW-1:0] beat_q;
@@ -115,94 +108,42 @@ module ks_adapt_frame_formal
   logic failed;
   logic converged;
   logic last;
-  logic frame_end;
-  logic pay_start;
 
-  assign failed = res_valid_i && !res_converged_i;
-  assign converged = res_valid_i && res_converged_i;
-  assign last = pay_valid_i && pay_i.last;
-  assign frame_end = failed || last;
+  // Load for at least eight cycles, because the first staging row of a
+  // frame returns at least eight cycles after its dispatch and the decoder
+  // loads before it decodes
+  ks_adapt_dec_env #(
+      .CTX_BITS   (CTX_BITS),
+      .MAX_Z      (MAX_Z),
+      .LOAD_CYCLES(LOAD_CYCLES)
+  ) u_dec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .disp_valid_i   (disp_valid_i),
+      .disp_i         (disp_i),
+      .res_valid_i    (res_valid_i),
+      .res_converged_i(res_converged_i),
+      .pay_valid_i    (pay_valid_i),
+      .pay_i          (pay_i),
+      .credit_i       (credit),
+      .state_o        (dec_q),
+      .load_cycles_o  (load_cycles_q),
+      .frame_ctx_o    (frame_ctx_q),
+      .beat_o         (beat_q),
+      .bytes_o        (bytes_q),
+      .failed_o       (failed),
+      .converged_o    (converged),
+      .last_o         (last)
+  );
 
-  // The decoder looks at the credit from its result handshake until the
-  // first cycle in which it is high, and offers the first beat later
-  assign pay_start = (converged || dec_q == DecWait) && credit;
-
-  always_comb begin
-    dec_d = dec_q;
-    if (failed || last) begin
-      dec_d = DecIdle;
-    end
-    if (converged) begin
-      dec_d = pay_start ? DecPay : DecWait;
-    end
-    if (dec_q == DecWait && pay_start) begin
-      dec_d = DecPay;
-    end
-    if (disp_valid_i) begin
-      dec_d = DecLoad;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_q <= DecIdle;
-      load_cycles_q <= LoadCountW'(LOAD_CYCLES);
-      beat_q <= '0;
-    end else begin
-      dec_q <= dec_d;
-      if (disp_valid_i) begin
-        load_cycles_q <= LoadCountW'(1);
-      end else if (load_cycles_q != LoadCountW'(LOAD_CYCLES)) begin
-        load_cycles_q <= load_cycles_q + 1'b1;
-      end
-      if (pay_valid_i) begin
-        beat_q <= pay_i.last ? '0 : beat_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (disp_valid_i) begin
-      frame_ctx_q <= disp_i.tag.ctx[CTX_BITS-1:0];
-    end
-    if (pay_valid_i) begin
-      bytes_q <= pay_i.bytes;
-    end
-  end
-
-  // Hold the taps to the rules of the specification
+  // Hold the other taps to the rules of the specification
   always_comb begin
     // Contexts below 2^CTX_BITS, of which HOST_CTX are host contexts
     assume (disp_i.tag.ctx < ctx_t'(1 << CTX_BITS));
 
-    // The decoder takes the next dispatch only after the frame's last
-    // payload beat or failed result, in that cycle at the earliest
-    if (disp_valid_i) begin
-      assume (dec_q == DecIdle || frame_end);
-    end
-
-    // One result a frame, after its load. The first staging row of a frame
-    // returns at least eight cycles after its dispatch and the decoder loads
-    // before it decodes.
-    if (res_valid_i) begin
-      assume (dec_q == DecLoad && load_cycles_q == LoadCountW'(LOAD_CYCLES));
-    end
-
     // Staging rows return while the frame loads
     if (row_data_valid_i) begin
       assume (dec_q == DecLoad && load_cycles_q == LoadCountW'(LOAD_CYCLES) && !res_valid_i);
-    end
-
-    // A converged frame's payload starts after the credit was seen high.
-    // It carries its context, K = 8 x bytes bits of at most one codeword,
-    // the same bytes on every beat and last on beat ceil(K / 256) - 1.
-    if (pay_valid_i) begin
-      assume (dec_q == DecPay);
-      assume (pay_i.ctx == ctx_t'(frame_ctx_q));
-      assume (pay_i.bytes != '0 && pay_i.bytes <= PayloadBytesW'(MaxBytes));
-      assume (beat_q == '0 || pay_i.bytes == bytes_q);
-      assume (pay_i.last == (PayloadBitsW'(beat_q + 1'b1) * PayloadBitsW'(BeatBytes) >=
-                             PayloadBitsW'(pay_i.bytes)));
     end
   end
 
