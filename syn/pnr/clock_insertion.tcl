@@ -50,12 +50,13 @@ puts [format "== port reference %s at %.1f ps" [get_full_name $reference] \
 # Set the port delays again from the reference register's clock pin
 set clk_period [get_property [get_clocks clk_i] period]
 set io_max [expr {$clk_period * $::env(KS_PORT_MAX_FRACTION)}]
-set io_min [expr {$clk_period * $::env(KS_PORT_MIN_FRACTION)}]
+set io_hold $::env(KS_PORT_HOLD_PS)
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk_i -reference_pin $reference $data_inputs
-set_input_delay -min $io_min -clock clk_i -reference_pin $reference $data_inputs
+set_input_delay -min $io_hold -clock clk_i -reference_pin $reference $data_inputs
 set_output_delay -max $io_max -clock clk_i -reference_pin $reference [all_outputs]
-set_output_delay -min $io_min -clock clk_i -reference_pin $reference [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock clk_i -reference_pin $reference \
+  [all_outputs]
 
 # Repair timing here, because the flow's own repair in this step is skipped
 # so that it never sees ports timed from an ideal clock

@@ -37,6 +37,8 @@ def check_sdc(path, reference=False):
     if not path.is_file():
         raise ReportError(f"missing {path}")
     delays = {}
+    hold = {"set_input_delay": [], "set_output_delay": []}
+    drives = {"set_driving_cell": 0, "set_load": 0}
     previous = ""
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
@@ -50,6 +52,11 @@ def check_sdc(path, reference=False):
             clock = words[words.index("-clock") + 1] if "-clock" in words else ""
             target = f"{words[0]} {clock} {words[-1]}"
             delays.setdefault(target, set()).update(bounds)
+            values = [float(word) for word in words if re.fullmatch(r"-?\d+(\.\d+)?", word)]
+            if bounds == {"-min"} and values:
+                hold[words[0]].append(values[0])
+        if words and words[0] in drives:
+            drives[words[0]] += 1
         if words and words[0] in EXCEPTIONS and not previous.startswith("#"):
             raise ReportError(f"{path}:{number}: {words[0]} without a reason above it")
         previous = line
@@ -58,6 +65,17 @@ def check_sdc(path, reference=False):
     for target, bounds in delays.items():
         if bounds != {"-min", "-max"}:
             raise ReportError(f"{path}: '{target}' lacks {({'-min', '-max'} - bounds).pop()}")
+    for command, count in drives.items():
+        if count == 0:
+            raise ReportError(f"{path}: no {command}")
+    if reference:
+        # An input may assume no earlier change than every output is made to hold
+        if not hold["set_input_delay"] or not hold["set_output_delay"]:
+            raise ReportError(f"{path}: minimum port delays without values")
+        assumed = max(hold["set_input_delay"])
+        held = min(-value for value in hold["set_output_delay"])
+        if assumed > held:
+            raise ReportError(f"{path}: inputs assume {assumed} ps of hold, outputs hold {held} ps")
 
 
 def read_results(path):
@@ -131,7 +149,7 @@ def main():
         check_sdc(sdc)
     except ReportError as error:
         sys.exit(f"FAIL {error}")
-    print(f"== {sdc.name}: every port delay has a min and a max, every exception a reason")
+    print(f"== {sdc.name}: every port delay has a min and a max, inputs are driven, outputs loaded, every exception a reason")
     header = ["unit", "cells", "macros", "area um2", "die um2", "routed", "drc"]
     header += [f"{c} {k} wns/tns ps" for c in CORNERS for k in CHECKS]
     header.append("result")
