@@ -68,8 +68,10 @@ synthesize that unit and link again, for example
 ## Constraints
 
 `syn/flow/constraint.sdc` is used for every unit. Every data input and output
-gets 30 percent of the period as external delay (5 percent as minimum delay).
-The two fractions are set in `syn/ports.mk`, which the layout flow reads too.
+gets 30 percent of the period as external delay. The minimum delay is 30 ps
+on inputs and -30 ps on outputs, inputs are driven by a `BUFx2_ASAP7_75t_R`
+and outputs carry 2.5 fF. The values are set in `syn/ports.mk`, which the
+layout flow reads too, and `syn/pnr/README.md` gives the reason for them.
 `rst_ni` is false-pathed, and the timing script leaves every asynchronous set
 and reset pin untimed, because before placement the reset tree is not buffered
 and its fanout would dominate every report. This matters in a build top, where

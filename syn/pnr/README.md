@@ -67,12 +67,26 @@ results.
 
 `constraint.sdc` sets a 2,353 ps clock (425 MHz) on `clk_i`. Every input,
 `rst_ni` included, has a maximum input delay of 30 percent of the period and
-a minimum of 5 percent. Every output has the same maximum and minimum output
-delays. There is no timing exception. The two fractions are set once, in
-`syn/ports.mk` (`KS_PORT_MAX_FRACTION` and `KS_PORT_MIN_FRACTION`), which
-both this `config.mk` and the synthesis flow's include. This `constraint.sdc`,
-`clock_insertion.tcl` and the synthesis flow's `constraint.sdc` read them from
-the environment, and an SDC stops with an error when they are not set.
+a minimum of 30 ps, and is driven by a `BUFx2_ASAP7_75t_R`. Every output has
+a maximum output delay of 30 percent of the period and a minimum of -30 ps,
+and carries a load of 2.5 fF. There is no timing exception. The values are
+set once, in `syn/ports.mk` (`KS_PORT_MAX_FRACTION`, `KS_PORT_HOLD_PS`,
+`KS_PORT_DRIVING_CELL` and `KS_PORT_LOAD_FF`), which both this `config.mk`
+and the synthesis flow's include. This `constraint.sdc`,
+`clock_insertion.tcl` and the synthesis flow's `constraint.sdc` read them
+from the environment, and an SDC stops with an error when they are not set.
+
+The hold budget composes across a path between two units. A minimum output
+delay of -30 ps makes every output hold its value for 30 ps after the clock,
+and every input assumes no change before 30 ps, so what one unit is made to
+give is what the next unit is allowed to assume. The budget is below the
+least clock-to-output of the library's flip-flops at BC (32.2 ps, a
+`DFFHQNx1` at its lightest load and fastest clock slew), so a flip-flop
+that drives an output directly meets it without a hold buffer. The budget
+does not cover a skew between the clock trees of two units, because each
+unit's tree is built alone. `report.py` fails a unit whose final
+constraints lack a driving cell or a load, or whose inputs assume more hold
+time than its outputs give.
 
 In the chip the clock tree is balanced across the units at the top level, so
 the registers that drive a unit's inputs and take its outputs see about the
