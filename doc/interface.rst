@@ -117,7 +117,7 @@ must hold its payload stable while valid is high and ready is low.
      -
    * - ``freq_valid_o``, ``freq_ready_i``, ``freq_o``
      - out
-     - 1, 1, 103
+     - 1, 1, 95
      - Flash read request stream (``flash_req_t``)
    * - ``fd_tvalid_i``, ``fd_tready_o``, ``fd_tdata_i``, ``fd_tlast_i``, ``fd_tuser_i``
      - in
