@@ -519,7 +519,7 @@ that is not a multiple of four is unmapped.
      - ``STATUS``
      - RO
      - 0
-     - 9:0 host contexts in use, 25:16 contexts held for a late read
+     - 9:0 host contexts off the free list, held ones included, 25:16 host and member contexts held after a read timeout until the read ends
    * - 0x01C
      - ``SLOT_STATUS``
      - RO
