@@ -949,7 +949,10 @@ each port has left reset, ``desc_ready_o``, ``fd_tready_o``, ``cpl_valid_o``,
 ``pdesc_ready_o``, ``pcpl_valid_o``, ``arvalid_o``, ``rready_o``,
 ``preq_valid_o``, ``pd_tvalid_o`` and ``refresh_valid_o`` are low. A descriptor, program
 descriptor or APB access presented in the first cycle after reset waits until
-it is accepted.
+it is accepted. An APB access presented before the block has left reset is
+taken in the cycle in which the block leaves reset, and its wait states count
+from there, so an access to a register held in the register file whose setup
+phase is in the cycle in which ``rst_ni`` rises gets three wait states.
 
 The channel sequencers' queue of this block's reads and the AXI write path are
 in the block's reset domain. When the block is reset, the channel sequencers
