@@ -2860,6 +2860,9 @@ the members run. When the check passes, ``stres`` carries ``ok`` = 1 and the
 rebuilt payload follows on ``pay`` under the job's context, with ``bytes`` =
 K / 8 on every beat, ``last`` on the final beat and zero bytes past K / 8.
 ``rebuild_o`` pulses in the cycle after the handshake of every ``ok`` outcome.
+After an ``ok`` outcome, the next stripe job starts once the last rebuilt beat
+has left the accumulator, so its member reads can overlap the write of the
+rebuilt payload.
 When the check fails, ``stres`` carries ``ok`` = 0 and ``ErrRebuildCrc`` is
 logged with the job's context. Because CRC-32 is affine, a rebuild from
 members that all passed their own checks passes too, so a failing check points
