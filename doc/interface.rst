@@ -2744,8 +2744,9 @@ the earliest on a tie.
    direction is the one of the lower score (minus on a tie), P becomes that
    point, and the walk goes on: P + d or P - d in that direction is read when
    it is in range and a read is allowed, and P moves there when its score is
-   below the score at P, else the step ends. The step also ends at a point out
-   of range or when no read is allowed.
+   below the score at P, else the step ends. A probe of P - d or P + d that is
+   out of range is skipped. During the walk, the step ends at a point out of
+   range or when no read is allowed.
 4. **Soft read.** With n < B, one read with S = ``SOFT_READ.STROBES`` strobes
    and ``SOFT_READ.SPACING`` spacing, centered on the best point. Its slots
    are reserved together in the recovery class.
