@@ -554,7 +554,7 @@ that is not a multiple of four is unmapped.
      - ``PROF_STATUS``
      - RO
      - 0
-     - 3:0 open profile, 4 load open, 5 load failed, 26:16 entries written
+     - 3:0 open profile, 4 load open, 5 load failed, 26:16 entries accepted
    * - 0x050
      - ``PROF_VALID``
      - RO
