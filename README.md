@@ -369,6 +369,12 @@ hard decoder and staging are not laid out, for the reasons above.
 Each line is a missing feature, a check not run, a missed target or a weakness
 found by a probe or a review, with its reason.
 
+- Soft-decoder lane power gating is not built. It is later work of the
+  requirements that this version does not take up, because the later
+  features are built one at a time.
+- Joint decoding of codewords that share a wordline is not built either. It
+  is also later work of the requirements, left out of this version because
+  the later features are built one at a time.
 - The LLR adaptation unit is 54,296 cells after synthesis (`make syn-adapt`),
   more than the 40,000 cells that a unit may have to be laid out whole, so
   it was not laid out. Its 16 population counts of 256 bits hold most of
