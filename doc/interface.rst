@@ -117,7 +117,7 @@ must hold its payload stable while valid is high and ready is low.
      -
    * - ``freq_valid_o``, ``freq_ready_i``, ``freq_o``
      - out
-     - 1, 1, 103
+     - 1, 1, 95
      - Flash read request stream (``flash_req_t``)
    * - ``fd_tvalid_i``, ``fd_tready_o``, ``fd_tdata_i``, ``fd_tlast_i``, ``fd_tuser_i``
      - in
@@ -519,7 +519,7 @@ that is not a multiple of four is unmapped.
      - ``STATUS``
      - RO
      - 0
-     - 9:0 host contexts in use, 25:16 contexts held for a late read
+     - 9:0 host contexts off the free list, held ones included, 25:16 host and member contexts held after a read timeout until the read ends
    * - 0x01C
      - ``SLOT_STATUS``
      - RO
@@ -554,7 +554,7 @@ that is not a multiple of four is unmapped.
      - ``PROF_STATUS``
      - RO
      - 0
-     - 3:0 open profile, 4 load open, 5 load failed, 26:16 entries written
+     - 3:0 open profile, 4 load open, 5 load failed, 26:16 entries accepted
    * - 0x050
      - ``PROF_VALID``
      - RO
@@ -949,7 +949,10 @@ each port has left reset, ``desc_ready_o``, ``fd_tready_o``, ``cpl_valid_o``,
 ``pdesc_ready_o``, ``pcpl_valid_o``, ``arvalid_o``, ``rready_o``,
 ``preq_valid_o``, ``pd_tvalid_o`` and ``refresh_valid_o`` are low. A descriptor, program
 descriptor or APB access presented in the first cycle after reset waits until
-it is accepted.
+it is accepted. An APB access presented before the block has left reset is
+taken in the cycle in which the block leaves reset, and its wait states count
+from there, so an access to a register held in the register file whose setup
+phase is in the cycle in which ``rst_ni`` rises gets three wait states.
 
 The channel sequencers' queue of this block's reads and the AXI write path are
 in the block's reset domain. When the block is reset, the channel sequencers
@@ -2741,8 +2744,9 @@ the earliest on a tie.
    direction is the one of the lower score (minus on a tie), P becomes that
    point, and the walk goes on: P + d or P - d in that direction is read when
    it is in range and a read is allowed, and P moves there when its score is
-   below the score at P, else the step ends. The step also ends at a point out
-   of range or when no read is allowed.
+   below the score at P, else the step ends. A probe of P - d or P + d that is
+   out of range is skipped. During the walk, the step ends at a point out of
+   range or when no read is allowed.
 4. **Soft read.** With n < B, one read with S = ``SOFT_READ.STROBES`` strobes
    and ``SOFT_READ.SPACING`` spacing, centered on the best point. Its slots
    are reserved together in the recovery class.
@@ -2857,6 +2861,9 @@ the members run. When the check passes, ``stres`` carries ``ok`` = 1 and the
 rebuilt payload follows on ``pay`` under the job's context, with ``bytes`` =
 K / 8 on every beat, ``last`` on the final beat and zero bytes past K / 8.
 ``rebuild_o`` pulses in the cycle after the handshake of every ``ok`` outcome.
+After an ``ok`` outcome, the next stripe job starts once the last rebuilt beat
+has left the accumulator, so its member reads can overlap the write of the
+rebuilt payload.
 When the check fails, ``stres`` carries ``ok`` = 0 and ``ErrRebuildCrc`` is
 logged with the job's context. Because CRC-32 is affine, a rebuild from
 members that all passed their own checks passes too, so a failing check points
