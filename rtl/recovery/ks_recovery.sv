@@ -474,6 +474,7 @@ module ks_recovery
   logic mfin_fire;
   logic crel_fire;
   logic [TrackedCtx-1:0][ReadsW:0] reads_q;
+  seq_t [TrackedCtx-1:0] issued_seq_q;
 
   assign job_fire = job_valid_i && job_ready_o;
   assign freq_fire = freq_valid_o && freq_ready_i;
@@ -484,10 +485,11 @@ module ks_recovery
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q   <= '0;
-      finished_q <= '0;
-      accepted_q <= '0;
-      reading_q  <= '0;
+      active_q     <= '0;
+      finished_q   <= '0;
+      accepted_q   <= '0;
+      reading_q    <= '0;
+      issued_seq_q <= '0;
     end else begin
       if (job_fire) begin
         active_q[job_i.ctx] <= 1'b1;
@@ -504,7 +506,8 @@ module ks_recovery
       end
       if (freq_fire) begin
         reading_q[freq_o.read_tag.ctx] <= 1'b1;
-        reads_q[freq_o.read_tag.ctx]   <= reads_q[freq_o.read_tag.ctx] + 1'b1;
+        reads_q[freq_o.read_tag.ctx] <= reads_q[freq_o.read_tag.ctx] + 1'b1;
+        issued_seq_q[freq_o.read_tag.ctx] <= freq_o.read_tag.seq;
       end
       if (read_end_fire) begin
         reading_q[sevt_i.ctx] <= 1'b0;
@@ -526,6 +529,8 @@ module ks_recovery
   `KS_ASSERT(one_read_a,
              freq_fire |-> active_q[freq_o.read_tag.ctx] && !reading_q[freq_o.read_tag.ctx])
   `KS_ASSERT(read_end_known_a, read_end_fire |-> reading_q[sevt_i.ctx])
+  `KS_ASSERT(read_seq_next_a,
+             freq_fire |-> freq_o.read_tag.seq == issued_seq_q[freq_o.read_tag.ctx] + 1'b1)
   `KS_ASSERT(release_after_finish_a,
              rel_push && !rel_staging |-> accepted_q[rel_ctx] && !reading_q[rel_ctx])
   `KS_ASSERT(release_active_a, crel_fire |-> active_q[crel_o.ctx] && finished_q[crel_o.ctx])

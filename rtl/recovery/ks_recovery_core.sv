@@ -501,6 +501,14 @@ module ks_recovery_core
   `KS_ASSERT(held_bound_a, 32'(held_q) <= NUM_CTX)
   `KS_ASSERT(held_down_a, s2_act_q.held_down |-> held_q != '0)
 
+  // Check that a context takes its next read number only when the read issues
+  `KS_ASSERT(seq_at_issue_a,
+             s1_valid_q && next.seq != cur.seq |-> event_q.kind == EvIssued && !stale)
+  `KS_ASSERT(seq_issue_step_a,
+             s1_valid_q && event_q.kind == EvIssued && !stale |-> next.seq == cur.seq + 1'b1)
+  `KS_ASSERT(seq_request_tag_a, s1_valid_q && act.sreq |-> sreq.seq == cur.seq + 1'b1)
+  `KS_ASSERT(seq_read_tag_a, s1_valid_q && act.enq |-> enq.read_tag.seq == cur.seq + 1'b1)
+
   // Check the read budget and the recovery places
   `KS_ASSERT(budget_a,
              s1_valid_q && act.sreq |-> next.reads < next.budget || next.step == StepFirstRead)

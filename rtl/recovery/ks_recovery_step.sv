@@ -37,6 +37,8 @@ module ks_recovery_step
   typedef logic signed [BalanceW-1:0] balance_t;
 
   logic member;
+  seq_t read_seq;
+  logic grant_seq_ok;
   balance_t balance_signed;
   logic [ScoreW-1:0] balance;
   logic [ScoreW-1:0] score;
@@ -82,6 +84,11 @@ module ks_recovery_step
   logic finish_update;
 
   assign member = 32'(event_i.ctx) >= HOST_CTX;
+
+  // Tag the slot request and the read with the number the issue will take.
+  // The grant is matched from the event side, off the table read path.
+  assign read_seq = cur_i.seq + 1'b1;
+  assign grant_seq_ok = event_i.seq - 1'b1 == cur_i.seq;
 
   // Score the read: ones balance from the zero count, or the initial weight
   assign balance_signed = balance_t'({2'b00, cur_i.cw_bits}) -
@@ -156,7 +163,7 @@ module ks_recovery_step
       end
 
       EvGrant: begin
-        stale = cur_i.state != CtxWaitGrant || event_i.seq != cur_i.seq;
+        stale = cur_i.state != CtxWaitGrant || !grant_seq_ok;
         mid.slot = event_i.slot;
         if (cur_i.aborted) begin
           act_mid.rel = 1'b1;
@@ -174,6 +181,7 @@ module ks_recovery_step
         stale = cur_i.state != CtxWaitIssue || cur_i.read_outstanding;
         mid.state = CtxReading;
         mid.read_outstanding = 1'b1;
+        mid.seq = read_seq;
         mid.reads = cur_i.reads + 1'b1;
         act_mid.timer = 1'b1;
         act_mid.timer_arm = 1'b1;
@@ -433,7 +441,6 @@ module ks_recovery_step
     // Request the slots of the next read
     if (read_req) begin
       next.state = CtxWaitGrant;
-      next.seq = mid.seq + 1'b1;
       next.step = read_step;
       next.offsets = read_offsets;
       next.soft_read = read_soft;
@@ -509,7 +516,7 @@ module ks_recovery_step
 
     sreq_o = '{
         ctx: event_i.ctx,
-        seq: next.seq,
+        seq: read_seq,
         slot_class: read_class,
         slots: read_slots,
         strobes: next.strobes,
@@ -535,7 +542,7 @@ module ks_recovery_step
     };
 
     enq_o = '{
-        read_tag: '{ctx: event_i.ctx, seq: cur_i.seq},
+        read_tag: '{ctx: event_i.ctx, seq: read_seq},
         die: cur_i.job.die,
         row: cur_i.job.row,
         cw_index: cur_i.job.cw_index,
