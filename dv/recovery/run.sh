@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Read timeout sweep and finish queue tests
+# Read timeout sweep, finish queue and sequencer tests
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 build=${1:-build/recovery}
@@ -11,6 +11,9 @@ tests=("basic 501" "reset 502")
 out_tests=("both 511" "random 512" "reset 513")
 # Finish queue sizes as name, NUM_CTX, HOST_CTX and NUM_HARD_DEC
 out_builds=("ent 264 256 3" "cli 68 64 1")
+seq_tests=("stop 521" "random 522" "timeout 523" "reset 524")
+# Sequencer sizes as name, NUM_CTX, HOST_CTX, NUM_DIES and NUM_HARD_DEC
+seq_builds=("ent 264 256 128 3" "cli 68 64 32 1")
 passed=0
 failed=0
 rm -rf "$build/cov"
@@ -64,6 +67,30 @@ for entry in "${out_builds[@]}"; do
     read -r name seed <<<"$test_entry"
     run_test "out_${name}_$size" "$build/out_$size/tb_recovery_out" "$name" "$seed" \
       "out_${name}_$size"
+  done
+done
+
+# Build the whole sequencer at the sizes of each build
+for entry in "${seq_builds[@]}"; do
+  read -r size num_ctx host_ctx num_dies hard_dec <<<"$entry"
+  echo "== build tb_recovery $size (NUM_CTX $num_ctx, HOST_CTX $host_ctx, NUM_DIES $num_dies)"
+  if ! verilator "${flags[@]}" -GNUM_CTX="$num_ctx" -GHOST_CTX="$host_ctx" -GNUM_DIES="$num_dies" \
+    -GNUM_HARD_DEC="$hard_dec" -Mdir "$build/seq_$size" -o tb_recovery rtl/ks_pkg.sv \
+    -f rtl/lib/ks_lib.f rtl/recovery/ks_recovery_pkg.sv rtl/recovery/ks_recovery_plan.sv \
+    rtl/recovery/ks_recovery_step.sv rtl/recovery/ks_recovery_die.sv \
+    rtl/recovery/ks_recovery_core.sv rtl/recovery/ks_recovery_issue.sv \
+    rtl/recovery/ks_recovery_timer.sv rtl/recovery/ks_recovery_out.sv rtl/recovery/ks_recovery.sv \
+    dv/lib/ks_unit_tb_pkg.sv dv/lib/ks_tb_reset.sv dv/recovery/tb_recovery.sv \
+    --top-module tb_recovery >"$build/build_seq_$size.log" 2>&1; then
+    tail -n 20 "$build/build_seq_$size.log"
+    echo "build failed, log $build/build_seq_$size.log"
+    failed=$((failed + ${#seq_tests[@]}))
+    continue
+  fi
+  for test_entry in "${seq_tests[@]}"; do
+    read -r name seed <<<"$test_entry"
+    run_test "seq_${name}_$size" "$build/seq_$size/tb_recovery" "$name" "$seed" \
+      "seq_${name}_$size"
   done
 done
 
