@@ -2141,9 +2141,10 @@ granted waits in its class's queue, and a request for several slots waits until
 all of them fit. Classes are served round-robin among the heads that fit, so a
 soft read is certain to be granted under steady first-read traffic only when
 its class's reserve is at least three slots. Staging answers each request with
-an ``StgGrant`` event carrying the slots in bit-plane order in ``slot[0]`` to
-``slot[2]`` (unused entries are don't care). From the grant on, staging takes beats for the
-context's read with that sequence number, writes them at the context's write
+an ``StgGrant`` event carrying the request's sequence number and the slots in
+bit-plane order in ``slot[0]`` to ``slot[2]`` (unused entries are don't care).
+From the grant on, staging takes beats for the context's read with that
+sequence number, writes them at the context's write
 pointer through the soft-bit assembler and counts the zeros of plane 0 over its
 first ``cw_bits`` bits. When the read ends and all its beats are written, it
 sends ``StgReadDone`` with the status (OK, wrong length, flash error) and that
@@ -2226,7 +2227,10 @@ at that result. A recovery read of a host context reserves
 its slots in the recovery class, and every read of a member context in the
 member class. A soft read reserves its two (S = 3) or three (S = 7) slots in
 one request, and the strobe count and spacing in force at that decision are
-kept with the read. Only the first read is checked for an erased page. The
+kept with the read. A slot request and its read carry the context's sequence
+number plus one (modulo 16), and the context takes that number when the read is
+issued. A request whose grant ends the job without a read therefore leaves the
+number unchanged. Only the first read is checked for an erased page. The
 zero count of every hard read is kept to score it by ones balance, and the
 zero count of a soft read is not used. The tracker update of a successful job
 leaves on ``trk_up`` before the job's finish leaves the sequencer.
@@ -2250,9 +2254,9 @@ verdict, under the job's own context, finishes the job. A member context
 instead of the completion queue, and it is released to the intake once stripe
 rebuild has taken the finish. A member told to stop (``mabort``) finishes
 UNCORRECTABLE at its next decision point (tracker answer, slot grant, read end,
-decode result or verdict) without another read or decode. A read already
-requested when the stop arrives is issued and drains, and the context is held
-until it has ended. A stop for a member that has already finished is ignored.
+decode result or verdict) without another read or decode. A read whose grant
+is processed before the stop is still issued, and the context is held until it
+has ended. A stop for a member that has already finished is ignored.
 
 For each decode result processed, the sequencer reports on ``stat_o`` whether
 it came from a hard or the soft decoder, with its iterations and corrected

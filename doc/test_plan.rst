@@ -558,8 +558,8 @@ a closing line with no failed check and no assertion error in its log.
      - Header check and register testbench on both builds
      - The C header against the RTL's addresses and enum values, and the program path's registers, fields and codes against the specification's figures. Every register's reset value, read-back and refusals, writes to ``PROF_STATUS``, ``PROF_VALID`` and ``PROF_ENCODABLE`` refused, ``PROF_ENCODABLE`` of an encodable and a non-encodable load through the register file, unmapped addresses around the new registers (0x058, 0x05C, 0x36C, 0x372, 0x37C, 0x380). The statistics counters, ``STAT_PROG_CPL`` included, per event, at random, to saturation and across ``STAT_CLEAR``. The error log takes all eight sources in one cycle in order, the encoder sixth and the register file's own entry last, and keeps only the first three when it has room for three
    * - ``dv/recovery``
-     - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset`` at the sizes of both builds
-     - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first
+     - Read timeout sweep ``basic`` and ``reset`` (6 contexts), finish queue ``both``, ``random`` and ``reset``, and sequencer ``stop``, ``random``, ``timeout`` and ``reset``, each at the sizes of both builds
+     - Expiries against the read-timeout window. Every host and member finish of ``ks_recovery_out`` leaves once, in order, on its own port and after its tracker update, with an accept report for each, host reports first. The sequencer tests drive ``ks_recovery`` whole between models of the tracker, staging, the channel, the decoders and the intake, with random backpressure. Every flash request must carry the sequence number after the last one of its context since reset and the number of its grant, and every job must finish once with the count of its issued reads and be released. ``stop`` stops a member context while its tracker answer is held, one to three times between its slot request and its grant, and while its granted read waits to issue, and runs a clean job after each stop. ``random`` and ``reset`` mix host and member jobs with decode failures, flash errors, erased pages and stops, and ``reset`` resets in mid-traffic four times. ``timeout`` lets 8% of the reads outlive the read timeout, so that they drain. Each test fails when the event it is meant to reach does not occur
    * - ``dv/enc`` (both sizes)
      - ``ref_enc``, then ``random``, ``read_errors``, ``backpressure``, ``desc_error``, ``reset``, ``boundary``, ``reload``, ``mixed``, ``stream``, ``slow_ports``, ``enable``, and ``throughput`` and ``throughput2`` on the enterprise size
      - ``ref_enc`` encodes the data part of every generated codeword of the encodable profiles again with the reference encoder, bit for bit, and checks the parity structure of each profile against the generator's table. The tests drive ``ks_enc`` alone between models of the profile unit (acquire answer one cycle after the handshake, release, column map beats with stalls, invalidate pulses), an AXI read slave with R latency up to 200 cycles and SLVERR or DECERR on chosen or random beats, and sinks with random backpressure. Every plane is checked bit for bit against the reference encoder and for H x = 0, with its request fields, the request after the codeword's last R beat and no later than the first plane beat, and requests, planes and completions in descriptor order. Completions carry the expected status and CRC, error log entries their cause or first ``rresp``, and a DESC_ERROR or READ_ERROR job sends neither request nor beat. Each AR burst has the fixed fields, at most 16 beats and no 4 KiB crossing, and the bursts cover exactly the data part. Every profile use is acquired once and released once after the job's last beat, and no acquire is made for causes 2 and 3. ``boundary`` runs data parts that end on a beat boundary, are empty or put the CRC across a beat, each followed by more jobs and an OPEN of its profile. ``reload`` reloads a profile between jobs, twice with the generation back at its old value, and ``random`` reloads idle profiles while jobs run. ``stream`` runs every port at full rate with a read latency of 1 to 4 cycles, and ``slow_ports`` stalls the profile unit's ports and both read channels against fast sinks. ``enable`` checks that no descriptor is taken while ``enable_i`` is low, except in its first low cycle, in which a ready registered from it may still be high, as in the read path's intake, and that jobs in flight still finish. ``reset`` resets the unit 12 times while it reads, sends or holds completions, and offers a descriptor from the last reset cycle on. ``throughput`` and ``throughput2`` send 24 codewords of a Z = 256, ``kb`` = 140 profile, or of two such profiles in turn, at a read latency of 200 cycles without backpressure, and fail above 211 cycles per codeword after the first four. The testbench counts five events at the ports and fails the test meant to reach each when it does not: a column that straddles two beats and a payload column of degree above 4 (``random``), a codeword dropped on a read error (``read_errors``), a codeword fully read while the one before is still being sent, which holds both slots, and a request held by backpressure (``backpressure``). A test named in ``dv/enc/known_failing.txt`` is reported apart

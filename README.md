@@ -160,7 +160,7 @@ make lint elab test coverage formal mutants
 |---|---|
 | `make lint` | Verible format check of every RTL file (flags in `.verible-format`, `make format` applies them), then Verilator `-Wall` and slang on both builds, and Verilator `-Wall` of the health monitor, the LLR adaptation unit and the soft decoder alone |
 | `make elab` | Yosys elaborates both builds and fails on a latch, combinational loop, undriven or multiply driven net |
-| `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, LLR adaptation, stripe, profile, register, read-timeout, recovery finish queue, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
+| `make test` | Library, hard decoder, soft decoder, staging, tracker, health monitor, LLR adaptation, stripe, profile, register, read-timeout, recovery finish queue, recovery sequencer, encoder and encoder datapath testbenches and the top-level tests on both builds, each built once with line and user coverage |
 | `make coverage` | Merges and checks the coverage data of the last `make test`: 90% of the lines and of the branches of `rtl/` in each build, every cover point of the test plan, and no missing or stale data |
 | `make formal` | SymbiYosys proofs of the FIFO, the round-robin arbiter, the staging slot pool, the intake context table, the soft decoder's APP scoreboard, the encoder's codeword buffer and output order, the health table with its refresh queue, and the adaptation unit's verdict queue, frame tracker and payload credit at small sizes |
 | `make mutants` | The mutant table of deliberate test bugs, each row on the smallest testbench that catches it |
