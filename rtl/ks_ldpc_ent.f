@@ -58,6 +58,7 @@ rtl/hard_dec/ks_hard_dec_unload.sv
 rtl/hard_dec/ks_hard_dec_weight.sv
 rtl/hard_dec/ks_hard_dec.sv
 rtl/soft_dec/ks_soft_dec_pkg.sv
+rtl/soft_dec/ks_soft_dec_order.sv
 rtl/soft_dec/ks_soft_dec_list.sv
 rtl/soft_dec/ks_soft_dec_load.sv
 rtl/soft_dec/ks_soft_dec_seq.sv

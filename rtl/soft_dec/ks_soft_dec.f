@@ -7,6 +7,7 @@ rtl/lib/ks_fifo.sv
 rtl/lib/ks_cshift.sv
 rtl/lib/ks_popcount.sv
 rtl/soft_dec/ks_soft_dec_pkg.sv
+rtl/soft_dec/ks_soft_dec_order.sv
 rtl/soft_dec/ks_soft_dec_list.sv
 rtl/soft_dec/ks_soft_dec_load.sv
 rtl/soft_dec/ks_soft_dec_seq.sv

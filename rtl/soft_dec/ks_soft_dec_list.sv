@@ -104,13 +104,23 @@ module ks_soft_dec_list
   logic inval_fetch;
   logic [2:0] beat_split;
 
+  logic order_ready;
+  logic order_valid;
+  logic [CircAddrW-1:0] order_addr;
+  block_col_t order_col;
+  shift_t order_shift;
+  logic order_last;
+  logic order_busy;
+  logic copying;
+
   logic write_q;
   logic write_last_q;
   logic [CircAddrW-1:0] waddr_q;
   circ_entry_t wdata_q;
 
   assign hit = tag_q.valid && tag_q.profile == profile_i && tag_q.gen == gen_i;
-  assign beat_fire = list_valid_i && fetching_q;
+  assign beat_fire = list_valid_i && list_ready_o;
+  assign copying = fetching_q || order_busy || write_q;
   assign inval_fetch = inval_valid_i && profile_q == inval_profile_i;
   assign beat_split = split_rom(list_i.geom.z);
 
@@ -130,14 +140,14 @@ module ks_soft_dec_list
       write_q <= 1'b0;
       write_last_q <= 1'b0;
     end else begin
-      write_q <= beat_fire;
-      write_last_q <= beat_fire && list_i.last;
+      write_q <= order_valid;
+      write_last_q <= order_valid && order_last;
 
-      // Drop the copy when its profile is reopened, and spoil a fetch in flight
+      // Drop the copy when its profile is reopened, and spoil a copy in flight
       if (inval_valid_i && tag_q.profile == inval_profile_i) begin
         tag_q.valid <= 1'b0;
       end
-      if (inval_fetch && (fetching_q || write_q)) begin
+      if (inval_fetch && copying) begin
         tainted_q <= 1'b1;
       end
 
@@ -169,7 +179,7 @@ module ks_soft_dec_list
         end
 
         // The copy is usable once the last entry has landed, unless its
-        // profile was reopened during the fetch or is reopened now
+        // profile was reopened during the copy or is reopened now
         if (write_last_q) begin
           ready_q <= 1'b1;
           tag_q   <= '{valid: !tainted_q && !inval_fetch, profile: profile_q, gen: gen_q};
@@ -190,14 +200,36 @@ module ks_soft_dec_list
       if (list_i.row_last) begin
         row_degree_q[list_i.row] <= row_open_q ? degree_q + 1'b1 : DegW'(1);
       end
-      waddr_q <= CircAddrW'(count_q);
-      wdata_q <= split_shift(list_i.col, list_i.shift, beat_split);
+    end
+    if (order_valid) begin
+      waddr_q <= order_addr;
+      wdata_q <= split_shift(order_col, order_shift, split_q);
     end
   end
 
+  // Put each row in processing order
+  ks_soft_dec_order u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i && !hit),
+      .beat_valid_i   (list_valid_i && fetching_q),
+      .beat_ready_o   (order_ready),
+      .beat_row_i     (list_i.row),
+      .beat_col_i     (list_i.col),
+      .beat_shift_i   (list_i.shift),
+      .beat_row_last_i(list_i.row_last),
+      .beat_last_i    (list_i.last),
+      .out_valid_o    (order_valid),
+      .out_addr_o     (order_addr),
+      .out_col_o      (order_col),
+      .out_shift_o    (order_shift),
+      .out_last_o     (order_last),
+      .busy_o         (order_busy)
+  );
+
   assign list_req_valid_o = req_valid_q;
   assign list_req_profile_o = profile_q;
-  assign list_ready_o = fetching_q;
+  assign list_ready_o = fetching_q && order_ready;
 
   assign ready_o = ready_q && !start_i;
   assign geom_o = geom_q;
@@ -206,7 +238,7 @@ module ks_soft_dec_list
   assign row_start_o = row_start_q;
   assign row_degree_o = row_degree_q;
 
-  // List RAM, written while fetching and read by the sequencer otherwise
+  // List RAM, written during the copy and read by the sequencer otherwise
   logic ram_req;
   logic ram_we;
   logic [CircAddrW-1:0] ram_addr;
@@ -236,8 +268,9 @@ module ks_soft_dec_list
   `KS_ASSERT(beat_count_a, beat_fire |-> 32'(count_q) < MaxEntries)
   `KS_ASSERT(beat_shift_a, beat_fire |-> 32'(list_i.shift) < 32'(list_i.geom.z))
   `KS_ASSERT(beat_row_a, beat_fire |-> list_i.row < list_i.geom.mb)
-  `KS_ASSERT(read_not_fetching_a, re_i |-> !write_q && !fetching_q)
-  `KS_ASSERT(start_idle_a, start_i |-> !fetching_q && !write_q)
+  `KS_ASSERT(read_not_fetching_a, re_i |-> !copying)
+  `KS_ASSERT(start_idle_a, start_i |-> !copying)
+  `KS_ASSERT(last_alone_a, write_last_q |-> !fetching_q && !order_busy)
   `KS_ASSERT(reopen_drops_copy_a, write_last_q && inval_fetch |=> !tag_q.valid)
 
 endmodule

@@ -64,6 +64,23 @@ package ks_soft_dec_pkg;
     logic [SubW-1:0] shift_mod;
   } circ_entry_t;
 
+  // Block-row bank of the list copy
+  typedef enum logic [2:0] {
+    BankFree,
+    BankFill,
+    BankHold,
+    BankReady,
+    BankEmit
+  } bank_state_e;
+
+  // Column groups of a row in processing order: absent from the previous
+  // block row, in it but not in the one before, and in both
+  typedef enum logic [1:0] {
+    GroupFresh,
+    GroupRecent,
+    GroupOlder
+  } col_group_e;
+
   // One phase-one edge: the APP word, its rotation and where its state lives
   typedef struct packed {
     block_col_t col;
