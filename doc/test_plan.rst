@@ -981,6 +981,22 @@ last column names some of them.
      - Soft decoder
      - A clean verdict is registered
      - Soft decoder unit ``reload``, ``random``
+   * - ``ks_soft_dec_order.bank_wait_c``
+     - Soft decoder
+     - A list beat waits at the start of a block row because both row buffers are taken
+     - Soft decoder unit ``single``, ``random``, ``reopen``, ``speed``
+   * - ``ks_soft_dec_order.single_entry_row_c``
+     - Soft decoder
+     - A block row of a single circulant is written to the list copy
+     - Soft decoder unit ``single``
+   * - ``ks_soft_dec_order.full_row_c``
+     - Soft decoder
+     - A block row of 152 circulants has arrived
+     - Soft decoder unit ``profiles``, ``random``
+   * - ``ks_soft_dec_order.row_zero_behind_c``
+     - Soft decoder
+     - Block row 0 is taken for writing directly behind the last block row
+     - Soft decoder unit ``reload``, ``norm_low``
    * - ``ks_softbit.conflict_stall_c``
      - Soft-bit assembler
      - A beat stalls on a bank of the held write-back
