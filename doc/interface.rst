@@ -404,8 +404,9 @@ Load procedure
    marks the profile not valid, clears its circulants and advances its load
    generation by one (modulo 256).
 3. Write each nonzero circulant to ``PROF_ENTRY``, grouped by block row in
-   ascending row order. The order of the entries within a row is kept, and it
-   is the soft decoder's processing order.
+   ascending row order. The order of the entries within a row is kept in the
+   profile, but it changes neither the results nor the speed of a decode,
+   because the soft decoder sets its own processing order.
 4. Write ``PROF_CMD`` with COMMIT. The profile becomes valid.
 
 Each ``PROF_ENTRY`` write is checked. An entry is refused, with PSLVERR and an
@@ -2510,13 +2511,14 @@ The decoding rule below is exact. All values are two's complement integers.
 * An iteration processes the block rows in order 0 to ``mb`` - 1. A block row
   is processed as one layer: all its Z check rows use the APP as it stands at
   the start of the block row. For check row k of block row r, its edges are the
-  circulants (r, c, s) of the row in load order, edge e touching bit
-  n(e) = c x Z + ((k + s) mod Z).
+  circulants (r, c, s) of the row in processing order (see below), edge e
+  touching bit n(e) = c x Z + ((k + s) mod Z).
 * Phase one, for every edge: Q(e) = sat(A(n(e)) - R_old(e), 511) and its
   magnitude M(e) = min(``|Q(e)|``, 63). m1 is the smallest M(e), e1 the first
-  edge in load order with M(e) = m1, and m2 the smallest M(e) over the other
-  edges (63 when the row has one edge). The sign product P is the XOR of the
-  signs of every Q(e) (sign 1 when Q(e) < 0).
+  edge in processing order with M(e) = m1, and m2 the smallest M(e) over the
+  other edges (63 when the row has one edge). When several edges share m1,
+  m2 = m1, so the order of the edges changes no value. The sign product P is
+  the XOR of the signs of every Q(e) (sign 1 when Q(e) < 0).
 * Normalization with the factor N of ``SOFT_CTRL`` (N / 16):
   ``norm(m) = min(31, (m x N + 8) >> 4)``.
 * Phase two, for every edge: the magnitude is norm(m2) for e1 and norm(m1) for
@@ -2581,7 +2583,7 @@ been freed. The LLR request is raised in the cycle after the dispatch
 handshake, and the circulant list request, when the copy misses, one cycle
 later. The LLR response is taken in whichever cycle it arrives. An invalidate
 of the profile whose list is being fetched does not stop the fetch: the frame
-decodes with that list, and the copy is dropped when the fetch ends.
+decodes with that list, and the copy is dropped when it is complete.
 
 The rows of the read are requested in beat order, and within a beat in plane
 order, plane b from ``slot[b]``. At most eight requests are outstanding. Slot b
@@ -2592,8 +2594,26 @@ staging row a cycle. The payload leaves at two words a cycle, one beat a cycle
 when Q is 128.
 
 An iteration issues one APP word read a cycle, one per circulant and sub-layer,
-and stalls a read whose word still waits for its write-back. The table gives the
-pipeline figures in cycles.
+and stalls a read whose word still waits for its write-back. To move the reads
+of words that the block rows before still write back toward the end of a row,
+the decoder processes the circulants of each block row in an order of its own,
+which depends only on the circulants of the code and not on the load order.
+With p the block row processed before row r and q the one before p, row r
+takes first the circulants whose column is not in row p, then those in p but
+not in q, then those in both, each group in ascending column order. For rows
+2 and up, p = r - 1 and q = r - 2. Row 1 has p = 0 and no q, so its second
+group holds every column that it shares with row 0. Row 0 has p = ``mb`` - 1
+and q = ``mb`` - 2, which is row 0 itself when ``mb`` = 2. A profile of one
+block row is processed in ascending column order.
+
+The decoder puts the list in this order while it copies it. It lowers
+``list_ready_o`` at the start of a block row while both of its row buffers are
+taken, and it writes row 0 last, after the last row has arrived. The copy is
+complete, and the frame starts to load, about as many cycles after the last
+beat as rows ``mb`` - 1 and 0 hold circulants together (104 cycles for
+``ent_z256`` with the beats offered back to back).
+
+The table gives the pipeline figures in cycles.
 
 .. list-table:: Soft decoder pipeline
    :header-rows: 1
@@ -2607,8 +2627,9 @@ pipeline figures in cycles.
    * - Last read of a sub-layer to the earliest read of a word that its edge i
        writes, which may be in the cycle of the write-back
      - 9 + i
-   * - Iteration of ``ent_z256`` (580 circulants, Z = 256), enterprise build
-     - at most 1,300: 1,160 reads plus stall and overhead cycles (1,239.5 in
+   * - Iteration of ``ent_z256`` (580 circulants, Z = 256) in any load order,
+       enterprise build, no backpressure
+     - at most 1,300: 1,160 reads plus stall and overhead cycles (1,223.1 in
        ``make soft-speed``)
 
 Phase one of the next iteration starts before the verdict of the current one
