@@ -136,9 +136,9 @@ def record(profile, layers, cw_index, index, strobes, llr, limit, factor):
     return line, frame_lines(profile, index), (conv, x)
 
 
-def write_frames(path, profile, frames):
+def write_frames(path, profile, frames, header=HEADER):
     with open(path, "w", encoding="ascii") as out:
-        out.write(HEADER + "\n")
+        out.write(header + "\n")
         out.write(f"frames {len(frames)} beats {profile.plane_beats()}\n")
         for line, planes in frames:
             out.write(line + "\n" + "\n".join(planes) + "\n")
