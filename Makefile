@@ -79,9 +79,11 @@ formal:
 mutants:
 	dv/mutants/run.sh $(BUILD_DIR)/mutants
 
-# Measure soft decoder cycles per iteration on the Z = 256, 580-circulant profile
+# Measure soft decoder cycles per iteration on the Z = 256, 580-circulant
+# profiles, in their generated entry orders
 soft-speed:
-	SOFT_BUILDS=ent dv/soft_dec/run.sh $(BUILD_DIR)/soft_speed speed
+	SOFT_BUILDS=ent dv/soft_dec/run.sh $(BUILD_DIR)/soft_speed speed speed_random speed_ascending \
+		speed_adverse
 
 # Compare the soft decoder's frame errors with the float model (about an hour on 8 cores)
 accuracy:

@@ -15,8 +15,10 @@ tests=(profiles mixed xchk limits fail wrong strobes norm reload reset random cr
 flags=(--binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint
   -Wno-style -Irtl/lib --build-jobs 2 --coverage-line --coverage-user dv/coverage/rtl_only.vlt)
 refs=(dv/ref/ks_ref_code_pkg.sv dv/ref/ks_ref_soft_pkg.sv)
+known_list=dv/soft_dec/known_failing.txt
 passed=0
 failed=0
+known=0
 rm -rf "$build/cov"
 mkdir -p "$build/cov"
 
@@ -71,6 +73,7 @@ for entry in "${all_builds[@]}"; do
   [[ $name == ent ]] && list+=(speed)
   # Append new tests, because each seed follows from the place in the list
   list+=(norm_low clip reopen single reopen_end)
+  [[ $name == ent ]] && list+=(speed_random speed_ascending speed_adverse)
 
   # Keep the tests named on the command line
   if (($# > 0)); then
@@ -130,5 +133,6 @@ for entry in "${all_builds[@]}"; do
   fi
 done
 
+echo "$known known failing"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

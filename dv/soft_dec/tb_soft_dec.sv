@@ -1510,23 +1510,14 @@ module tb_soft_dec #(
 `endif
   endtask
 
-  // Cycles per layered iteration on the enterprise profile, no backpressure
-  task automatic test_speed();
-    localparam int unsigned Frames = 8;
+  // Time each finished frame from its load, or from the result before it,
+  // to its result, and fail above the requirement's cycles per iteration
+  task automatic report_speed(string name);
     longint unsigned previous = 0;
     longint unsigned busy = 0;
     int unsigned iterations = 0;
     int unsigned passes;
     real per_iter;
-    if (LANES != 128 || MAX_Z != 256) begin
-      tb_fail("speed runs on the enterprise build only");
-      return;
-    end
-    set_backpressure(100);
-    load_profile(0, "ent_z256", 8'd77);
-    fetch_count = 0;
-    for (int unsigned n = 0; n < Frames; n++) send(0, n, 7, 8 + n);
-    drain(8000000);
     foreach (finished[i]) begin
       tb_frame f = finished[i];
       longint unsigned start = (f.t_loaded > previous) ? f.t_loaded : previous;
@@ -1546,15 +1537,85 @@ module tb_soft_dec #(
       end
       previous = f.t_result;
     end
-    passes   = table_prof[0].entry_row.size() * ((256 + LANES - 1) / LANES);
+    passes   = table_prof[0].entry_row.size() * ((table_prof[0].z + LANES - 1) / LANES);
     per_iter = real'(busy) / ((iterations > 0) ? iterations : 1);
     $display(
-        "SPEED ent_z256 LANES %0d: %0.1f cycles per layered iteration over %0d iterations, %0d word passes, %0.1f stall and overhead cycles per iteration, %0d list fetches",
-        LANES, per_iter, iterations, passes, per_iter - passes, fetch_count);
+        "SPEED %s LANES %0d: %0.1f cycles per layered iteration over %0d iterations, %0d word passes, %0.1f stall and overhead cycles per iteration, %0d list fetches",
+        name, LANES, per_iter, iterations, passes, per_iter - passes, fetch_count);
     tb_check(iterations > 0 && per_iter <= SpeedLimit, $sformatf(
              "%0.1f cycles per iteration within %0d", per_iter, SpeedLimit));
     tb_check(fetch_count == 1, $sformatf("%0d circulant list fetches for one profile", fetch_count
              ));
+  endtask
+
+  function automatic bit speed_build();
+    if (LANES == 128 && MAX_Z == 256) return 1;
+    tb_fail({test_name, " runs on the enterprise build only"});
+    return 0;
+  endfunction
+
+  // Cycles per layered iteration on the enterprise profile, no backpressure
+  task automatic test_speed();
+    localparam int unsigned Frames = 8;
+    if (!speed_build()) return;
+    set_backpressure(100);
+    load_profile(0, "ent_z256", 8'd77);
+    fetch_count = 0;
+    for (int unsigned n = 0; n < Frames; n++) send(0, n, 7, 8 + n);
+    drain(8000000);
+    report_speed("ent_z256");
+    check_quiet(100);
+  endtask
+
+  // The same figure on a Z = 256 profile of 580 circulants whose rows are
+  // loaded in another order, with the generator's frames back to back
+  task automatic test_speed_order(string name);
+    ref_soft_set set;
+    tb_frame frames[$];
+    if (!speed_build()) return;
+
+    // Load the profile and its frames
+    profiles[name] = ref_load_profile({cases_dir, "/", name, ".prof"});
+    codewords[name] = ref_load_cw({cases_dir, "/", name, ".cw"});
+    set = ref_load_soft({cases_dir, "/", name, ".speed.sfr"});
+    tb_check(profiles[name].z == 256 && profiles[name].entry_row.size() == 580, $sformatf(
+             "%s has Z %0d and %0d circulants", name, profiles[name].z,
+             profiles[name].entry_row.size()));
+    set_backpressure(100);
+    set_settings(set.frames[0].max_iter, set.frames[0].norm);
+    load_profile(0, name, 8'd78);
+    fetch_count = 0;
+
+    // Queue every frame at once
+    foreach (set.frames[k]) begin
+      tb_frame f;
+      if (set.frames[k].max_iter != set.frames[0].max_iter ||
+          set.frames[k].norm != set.frames[0].norm)
+        tb_fail($sformatf("%s frame %0d has other settings than frame 0", name, k));
+      make_file_frame(0, set.frames[k], f);
+      queue_frame(f);
+      frames.push_back(f);
+    end
+    drain(8000000);
+
+    // Check the model against the file, and every converged payload
+    foreach (frames[k]) begin
+      ref_soft_frame sf = set.frames[k];
+      tb_frame f = frames[k];
+      ref_word_t bits[] = f.exp.bits;
+      logic [31:0] crc = ref_plane_crc(f.prof, bits);
+      tb_check(f.exp.converged == sf.exp_converged && f.exp.iterations == sf.exp_iterations &&
+                   f.exp.corrected == sf.exp_corrected && f.exp.final_weight == sf.exp_weight &&
+                   crc == sf.exp_crc, $sformatf(
+               "%s frame %0d: model and file agree (conv %0d, %0d iterations)", name, k,
+               sf.exp_converged, sf.exp_iterations));
+      if (sf.exp_converged)
+        tb_check(f.beats_seen == f.prof.payload_beats() && f.pay_diff == 0, $sformatf(
+                 "%s frame %0d: payload of %0d beats equal to codeword %0d", name, k,
+                 f.beats_seen, sf.cw_index));
+    end
+    set_settings(DefaultLimit, DefaultNorm);
+    report_speed(name);
     check_quiet(100);
   endtask
 
@@ -1739,6 +1800,9 @@ module tb_soft_dec #(
       "held": test_held();
       "flush": test_flush();
       "speed": test_speed();
+      "speed_random": test_speed_order("soft_random_z256");
+      "speed_ascending": test_speed_order("soft_ascending_z256");
+      "speed_adverse": test_speed_order("soft_adverse_z256");
       "file": test_file();
       default: tb_fail({"unknown test ", test_name});
     endcase
