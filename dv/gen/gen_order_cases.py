@@ -41,10 +41,10 @@ def row_lists(profile):
     return rows
 
 
-def with_rows(profile, name, rows):
+def profile_of(name, rows):
     entries = [(row, col, shift) for row, edges in enumerate(rows)
                for col, shift in edges]
-    return lm.Profile(name, profile.mb, profile.nb, profile.z, entries)
+    return lm.Profile(name, MB, NB, Z, entries)
 
 
 def random_code(name, seed):
@@ -75,9 +75,7 @@ def random_code(name, seed):
                 rows[row].append((col, shift))
         rows = [[edges[i] for i in rng.permutation(len(edges))]
                 for edges in rows]
-        entries = [(row, col, shift) for row, edges in enumerate(rows)
-                   for col, shift in edges]
-        return lm.Profile(name, MB, NB, Z, entries)
+        return profile_of(name, rows)
     return gs.first_encodable(name, seed, make)
 
 
@@ -168,8 +166,7 @@ def main():
 
     # Sort the same code by column
     rows = [sorted(edges) for edges in row_lists(shuffled)]
-    write_case(out, with_rows(shuffled, "soft_ascending_z256", rows), words,
-               1107)
+    write_case(out, profile_of("soft_ascending_z256", rows), words, 1107)
 
     # Rewrite ent_z256 in the adverse order
     source = gs.load_profile(cases / "ent_z256.prof")
@@ -177,7 +174,7 @@ def main():
     rows, passes = adverse_rows(source)
     print(f"soft_adverse_z256: order settled after {passes} passes",
           flush=True)
-    write_case(out, with_rows(source, "soft_adverse_z256", rows), words, 1109)
+    write_case(out, profile_of("soft_adverse_z256", rows), words, 1109)
 
 
 if __name__ == "__main__":
