@@ -2634,9 +2634,10 @@ The table gives the pipeline figures in cycles.
    * - Last read of a sub-layer to the earliest read of a word that its edge i
        writes, which may be in the cycle of the write-back
      - 9 + i
-   * - Iteration of ``ent_z256`` (580 circulants, Z = 256) in any load order,
+   * - Iteration of a Z = 256 profile of 580 circulants in any load order,
        enterprise build, no backpressure
-     - at most 1,300: 1,160 reads plus stall and overhead cycles (1,223.1 in
+     - at most 1,300: 1,160 reads plus stall and overhead cycles (1,223.1 for
+       ``ent_z256`` and 1,243.7 for the random code ``soft_random_z256`` in
        ``make soft-speed``)
 
 Phase one of the next iteration starts before the verdict of the current one
