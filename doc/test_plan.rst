@@ -16,7 +16,13 @@ writes and flash requests with random backpressure. A channel sequencer model
 holds each read for a latency in the tR range and interleaves the beats of many
 reads, hard and soft. Faults (error beat, short or long plane, stale or
 unexpected beat) and holds can be put on every read of a row, on its read
-number k, or on its first soft read. The testbench takes ``rst_ni`` from high
+number k, or on its first soft read. The channel model also checks the read
+tag of every request it takes. The first request of a context after reset must
+carry sequence number 1, and each later one the number of the context's
+previous request plus one, modulo 16, across jobs. A read that the block
+abandons at its timeout keeps its number, and only a reset starts the
+numbering again. A mismatch is an error that names the context and the
+expected and seen numbers. The testbench takes ``rst_ni`` from high
 to low just after time zero, so the asynchronous assert of the reset
 synchronizer is an event, and the design's assertions are on from the first
 clock.
@@ -87,7 +93,7 @@ either run fails. ``REUSE_BUILD=1`` runs from the last build of the folder.
 The scoreboard holds the escalation rule of the specification. For each job it
 replays the rule over the reads that the channel returned, decoding each with
 the bit-exact hard and soft reference decoders, and checks every flash request
-(offsets, strobe count, spacing, plane length, sequence number, read budget)
+(offsets, strobe count, spacing, plane length, read budget)
 and every completion field. Where the outcome depends on timing that the ports
 do not show, the model keeps every reading that is still consistent with what
 it has seen and drops the others at each request and completion. These are

@@ -223,7 +223,6 @@ package ks_ref_pkg;
   ref_job job_of_line[longint unsigned];
   ref_job ctx_job[int];
   flash_read ctx_read[int];
-  int ctx_seq[int];
   int next_job_id = 0;
 
   // Tracker updates of completed jobs, by key
@@ -349,7 +348,6 @@ package ks_ref_pkg;
     job_of_line.delete();
     ctx_job.delete();
     ctx_read.delete();
-    ctx_seq.delete();
     log_expected.delete();
     log_seen.delete();
     foreach (status_count[i]) status_count[i] = 0;
@@ -1334,7 +1332,7 @@ package ks_ref_pkg;
            ));
     end
 
-    // Check the context and its read sequence number
+    // Check the context
     if (j.ctx >= 0 && ctx != j.ctx) begin
       fail($sformatf("read: tag 0x%04x moved from context %0d to %0d", j.desc.tag, j.ctx, ctx));
     end
@@ -1344,13 +1342,6 @@ package ks_ref_pkg;
       old_tag = tag_text(ctx_read[ctx].req.read_tag);
       fail($sformatf("read: context %0d reads again while read %s is outstanding", ctx, old_tag));
     end
-    // Accept any first number after reset and check the steps from there
-    if (!ctx_seq.exists(ctx)) ctx_seq[ctx] = int'(r.req.read_tag.seq);
-    if (int'(r.req.read_tag.seq) != ctx_seq[ctx]) begin
-      fail($sformatf(
-           "read: context %0d seq %0d, expected %0d", ctx, r.req.read_tag.seq, ctx_seq[ctx]));
-    end
-    ctx_seq[ctx]  = (int'(r.req.read_tag.seq) + 1) % 16;
     ctx_read[ctx] = r;
     ctx_job[ctx]  = j;
 
@@ -1534,7 +1525,6 @@ package ks_ref_pkg;
     job_of_row.delete();
     ctx_job.delete();
     ctx_read.delete();
-    ctx_seq.delete();
     log_expected.delete();
     log_seen.delete();
     reset_settings();

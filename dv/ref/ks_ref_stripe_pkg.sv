@@ -338,7 +338,7 @@ package ks_ref_stripe_pkg;
       end
     end
 
-    // Check the context and its read sequence number
+    // Check the context
     if (member_of_ctx.exists(
             ctx
         ) && member_of_ctx[ctx] != m && read_outstanding(
@@ -356,12 +356,6 @@ package ks_ref_stripe_pkg;
            )
            ));
     end
-    if (!ctx_seq.exists(ctx)) ctx_seq[ctx] = int'(r.req.read_tag.seq);
-    if (int'(r.req.read_tag.seq) != ctx_seq[ctx]) begin
-      fail($sformatf(
-           "stripe: context %0d seq %0d, expected %0d", ctx, r.req.read_tag.seq, ctx_seq[ctx]));
-    end
-    ctx_seq[ctx]  = (int'(r.req.read_tag.seq) + 1) % 16;
     ctx_read[ctx] = r;
     if (m.job.reads.size() >= int'(m.job.budget)) begin
       fail($sformatf(

@@ -57,6 +57,9 @@ module ks_tb_chan
   longint unsigned reads_issued = 0;
   longint unsigned beats_sent = 0;
 
+  // Sequence number of the last request of each context since reset
+  int last_seq[int];
+
   // Program side: settings, requests waiting for their plane, the plane being taken
   int unsigned preq_ready_percent = 80;
   int unsigned pd_ready_percent = 85;
@@ -234,6 +237,20 @@ module ks_tb_chan
     return h;
   endfunction
 
+  // Check that a context's requests number its reads 1, 2, 3 and on, modulo 16, from reset.
+  // Only the handshake counts, so a read that is later abandoned or dropped keeps its number.
+  function automatic void check_seq(read_tag_t tag);
+    int ctx;
+    int expected;
+    ctx = int'(tag.ctx);
+    expected = ((last_seq.exists(ctx) ? last_seq[ctx] : 0) + 1) % (1 << SeqW);
+    if (int'(tag.seq) != expected) begin
+      ks_tb_pkg::fail($sformatf(
+                      "chan: context %0d read sequence %0d, expected %0d", ctx, tag.seq, expected));
+    end
+    last_seq[ctx] = int'(tag.seq);
+  endfunction
+
   // Accept a read and prepare its planes and beats
   function automatic void start_read(flash_req_t req);
     flash_read r;
@@ -368,8 +385,9 @@ module ks_tb_chan
 
   always @(posedge clk_i) begin
     if (!rst_ni) begin
-      // Drop every read of the block
+      // Drop every read of the block and restart the numbering
       drop_all();
+      last_seq.delete();
       freq_ready_o <= 0;
       fd_tvalid_o  <= 0;
     end else begin
@@ -409,7 +427,10 @@ module ks_tb_chan
       end
 
       // Accept a request
-      if (freq_valid_i && freq_ready_o) start_read(freq_i);
+      if (freq_valid_i && freq_ready_o) begin
+        check_seq(freq_i.read_tag);
+        start_read(freq_i);
+      end
 
       // Move reads whose latency has passed
       for (int i = 0; i < waiting.size(); i++) begin
