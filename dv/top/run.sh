@@ -72,6 +72,8 @@ tests=(
   "stripe_late_place 172"
   "stripe_verdicts 175"
   "stripe_stop_decode 176"
+  "stripe_stop_seq 177"
+  "stripe_stop_seq_2 277 stripe_stop_seq"
   "program_readback 180"
   "program_interleave 181"
   "program_read_error 182"

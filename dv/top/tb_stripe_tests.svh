@@ -1314,4 +1314,114 @@ class stripe_tests extends top_tests;
     finish_stripe("stripe_stop_decode");
   endtask
 
+  // Count the members of a stripe that have made their tracker lookup and no read yet. The job
+  // itself makes two lookups, and before the stop only the unreadable member has failed a decode.
+  static task members_waiting(input desc_t d, input longint unsigned base, output int waiting);
+    longint unsigned count;
+    read_lookups(count);
+    waiting = int'(count - base) - 2 - members_read_of(d);
+  endtask
+
+  // A stripe of width 32 from die 0 whose member bad, 1 to 3, never decodes. Its read is held
+  // until two reads per member context have been made, so that the stop finds member contexts
+  // that have read before. With narrow set, the running members share one free slot, and every
+  // new read is then held until the slot is taken and all the other members wait for it. Only
+  // the slot that the unreadable member frees can be granted before the stop.
+  static task stop_seq_round(input string what, input bit narrow);
+    localparam int Width = 32;
+    desc_t filler, a, b;
+    longint unsigned base, start;
+    int bad;
+    int waiting;
+    bit seen_ctx[int];
+    ks_ref_stripe_pkg::stripe_run run;
+
+    // Leave three unreserved slots and take one with a held plain read
+    if (narrow) begin
+      reg_write(RegSlotReserve, {7'b0, 9'd0, 7'b0, 9'(NumSlots - 3)});
+      filler = submit(1, "z32", 0, 0, 0, 0);
+      u_chan.hold_row(int'(filler.row));
+      u_desc.push(filler);
+      wait_reads_held(1);
+    end
+    read_lookups(base);
+
+    // Queue the failing stripe with the unreadable member's die held
+    bad = 1 + stim_range(2);
+    a   = submit_stripe(0, group_of(0, Width), 0, 0, OwnGarbage, bad, 0);
+    u_chan.hold_die(bad);
+    u_desc.push(a);
+
+    // Wait for two reads per member context
+    start = cycle;
+    while (members_read_of(a) < 2 * int'(MemberCtx) && cycle - start < 200_000) @(posedge clk);
+    require(members_read_of(a) >= 2 * int'(MemberCtx), $sformatf(
+            "%s: %0d members read before the stop", what, members_read_of(a)));
+
+    // Hold the next member read in the last free slot and let the others queue for it
+    if (narrow) begin
+      u_chan.hold_all = 1;
+      wait_reads_held(3);
+      members_waiting(a, base, waiting);
+      while (waiting < int'(MemberCtx) - 2 && cycle - start < 200_000) begin
+        repeat (10) @(posedge clk);
+        members_waiting(a, base, waiting);
+      end
+      require(waiting == int'(MemberCtx) - 2, $sformatf(
+              "%s: %0d members wait for a slot at the stop, expected %0d",
+              what,
+              waiting,
+              int'(MemberCtx) - 2
+              ));
+    end else begin
+      members_waiting(a, base, waiting);
+    end
+    note($sformatf(
+         "%s: %0d members read and %0d looked up without a read, letting member %0d read",
+         what,
+         members_read_of(a),
+         waiting,
+         bad
+         ));
+
+    // Fail the stripe
+    u_chan.release_die(bad);
+    wait_done(a);
+    expect_cpl(a, StatusUncorrectable, StepStripe);
+    require(jobs[int'(a.tag)].cpl.reads == 1, $sformatf(
+            "%s: failed stripe job reports its own read only", what));
+
+    // Let the stopped members drain and give the slots back
+    if (narrow) u_chan.release_all();
+    start = cycle;
+    while (members_busy(a) && cycle - start < 100_000) @(posedge clk);
+    show_run(a);
+    if (narrow) begin
+      wait_jobs(200_000, {what, " plain job"});
+      expect_cpl(filler, StatusOk, StepFirstRead);
+      reg_write(RegSlotReserve, 32'h0008_0008);
+    end
+
+    // Run a clean stripe on the same dies and member contexts
+    b = submit_stripe(0, group_of(0, Width), 0, 0, OwnGarbage);
+    wait_jobs(600_000, what);
+    expect_cpl(b, StatusOk, StepStripe);
+    require(members_read_of(b) == Width - 1, $sformatf(
+            "%s: every member of the clean stripe read", what));
+    run = run_of(b);
+    if (run != null) foreach (run.members[k]) seen_ctx[run.members[k].ctx] = 1;
+    require(seen_ctx.size() == MemberCtx, $sformatf(
+            "%s: clean stripe used %0d of %0d member contexts", what, seen_ctx.size(), MemberCtx));
+  endtask
+
+  // Members stopped at their slot grants leave no gap in the read numbers of their contexts
+  static task test_stripe_stop_seq();
+    start_stripe(1);
+    u_chan.latency_min = '{10, 10};
+    u_chan.latency_max = '{600, 600};
+    stop_seq_round("stripe_stop_seq default reserves", 0);
+    stop_seq_round("stripe_stop_seq members queued for a slot", 1);
+    finish_stripe("stripe_stop_seq");
+  endtask
+
 endclass

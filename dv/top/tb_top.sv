@@ -1113,6 +1113,7 @@ module tb_top;
   `KS_RUN_TEST(stripe_tests, stripe_late_place)
   `KS_RUN_TEST(stripe_tests, stripe_verdicts)
   `KS_RUN_TEST(stripe_tests, stripe_stop_decode)
+  `KS_RUN_TEST(stripe_tests, stripe_stop_seq)
 
   `KS_RUN_TEST(prog_tests, program_readback)
   `KS_RUN_TEST(prog_tests, program_interleave)
