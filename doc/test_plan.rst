@@ -274,7 +274,7 @@ unless noted.
    * - ``stripe_stop_decode``
      - Members stopped by stripe rebuild while their decodes run and must fail. Two stripe jobs, whose own reads end in an error beat, each have one member on a held die that reads an erased page. Once the other members have ended their reads with uncorrectable planes, the held read is let go, the ERASED member fails the stripe, and the others are stopped in mid-decode. In the first stripe (width 4, ``READ_BUDGET`` = 4) two members decode hard reads, and in the second (width 3) one member decodes its soft read, sent there by ``READ_BUDGET`` = 2, ``RETRY_COUNT`` = 0 and ``VALLEY_MAX`` = 0. ``HARD_CTRL`` and ``SOFT_CTRL`` raise both iteration limits to 255 so that every stop arrives before the decode ends. The completion port is held while each stripe fails and is ready 30 % of the time otherwise. Each job must complete UNCORRECTABLE at step stripe with its own read only, zero iterations, corrected bits and syndrome weight and the offsets of its read, and ``STAT_CPL`` must count it only at the handshake. Each stopped member must send one UNCORRECTABLE finish on ``mfin`` and make no read or tracker lookup after its decode. ``STAT_READS``, ``STAT_SOFT_READS`` and the tracker lookups must rise by exactly the reads and lookups made before the stops, and ``STAT_HARD_ITER``, ``STAT_HARD_CORR``, ``STAT_SOFT_ITER`` and ``STAT_SOFT_CORR`` by the reference model's decodes of those reads. A monitor in ``dv/top/tb_top.sv`` counts the failed decodes that recovery takes for a stopped member context, and the test requires one for each stopped member
    * - ``stripe_stop_seq``
-     - Member contexts stopped at their slot grants after reading for earlier members, then reused. Two rounds run with ``READ_BUDGET`` = 1 and a channel latency of 10 to 600 cycles. In each, a stripe of width 32 from die 0 whose own read does not decode has one member, drawn from 1 to 3, whose page never decodes. That member's read is held until 2 x ``MEMBER_CTX`` members have read, so that the other member contexts are on their second or later members when it ends UNCORRECTABLE and the stripe stops them. The first round keeps the reset value of ``SLOT_RESERVE``, so whether a member waits for its grant at the stop depends on the timing of the seed. In the second, ``SLOT_RESERVE`` leaves three unreserved slots and no member reserve, and a held plain read takes one of them. Before the unreadable member's read is let go, every new read is held until one member read holds the last free slot and the other ``MEMBER_CTX`` - 2 members have made their tracker lookup and no read, counted from ``STAT_TRACKER_HITS`` and ``STAT_TRACKER_MISSES``. Only the slot that the unreadable member frees can then be granted before the stop, so at least ``MEMBER_CTX`` - 3 members are stopped while they wait for their grants. The failed job must complete UNCORRECTABLE at step stripe with its own read only, and a clean stripe of width 32 on the same dies must then read every member on every member context and complete OK. The channel model's sequence number check catches a number that a stopped context used up without a read. It runs on seed 177, and as ``stripe_stop_seq_2`` on seed 277
+     - Member contexts stopped at their slot grants after reading for earlier members, then reused. Two rounds run with ``READ_BUDGET`` = 1 and a channel latency of 10 to 600 cycles. In each, a stripe of width 32 from die 0 whose own read does not decode has one member, drawn from 1 to 3, whose page never decodes. That member's read is held until 2 x ``MEMBER_CTX`` members have read, so that the other member contexts are on their second or later members when it ends UNCORRECTABLE and the stripe stops them. The first round keeps the reset value of ``SLOT_RESERVE``, so whether a member waits for its grant at the stop depends on the timing of the seed. In the second, ``SLOT_RESERVE`` leaves three unreserved slots and no member reserve, and a held plain read takes one of them. Before the unreadable member's read is let go, every new read is held until one member read holds the last free slot and the other ``MEMBER_CTX`` - 2 members have made their tracker lookup and no read, counted from ``STAT_TRACKER_HITS`` and ``STAT_TRACKER_MISSES``. Only the slot that the unreadable member frees can then be granted before the stop, so at least ``MEMBER_CTX`` - 3 members wait for their grants when the stop comes. The failed job must complete UNCORRECTABLE at step stripe with its own read only, and a clean stripe of width 32 on the same dies must then read every member on every member context and complete OK. The channel model's sequence number check catches a number that a stopped context used up without a read. It runs on seed 177, and as ``stripe_stop_seq_2`` on seed 277
    * - ``health_regs``
      - ``CAP2.HEALTH``, reset values and read-back of every health register with two patterns, a clear that reads back as 0 with ``ENABLE`` written and ``SWEEP`` set, writes of ``HEALTH_STATUS`` and of the four health counters refused with ``ErrApbReadOnly``, ``HEALTH_ERASE`` reading 0, ``WALK`` set after erases and ``STAT_ERASES`` counting them until ``STAT_CLEAR``. In the client build an erase of die 32 is refused with ``ErrApbValue``
    * - ``health_hot_set``
