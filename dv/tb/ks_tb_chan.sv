@@ -238,7 +238,7 @@ module ks_tb_chan
   endfunction
 
   // Check that a context's requests number its reads 1, 2, 3 and on, modulo 16, from reset.
-  // Only the handshake counts, so a read that is later abandoned or dropped keeps its number.
+  // Only the handshake counts, so a read that the block later abandons keeps its number.
   function automatic void check_seq(read_tag_t tag);
     int ctx;
     int expected;
