@@ -88,8 +88,10 @@ was not run or not met is in the known-issues list at the end.
   gives.
 - A layered normalized min-sum soft decoder with 6-bit messages, a 10-bit APP
   that takes the channel values times four, compressed check storage,
-  sub-circulant passes when Z exceeds the lanes, an APP hazard scoreboard and
-  exact stopping.
+  sub-circulant passes when Z exceeds the lanes, an APP hazard scoreboard,
+  exact stopping and a processing order of its own within each block row,
+  set from the code when the circulant list is copied, so the order in
+  which software loads a row changes neither results nor speed.
 - Recovery escalation per context: tracker offsets, history read, retry table,
   valley search scored by syndrome weight or ones balance, soft read and soft
   decode, under a read budget of at most 12 reads, with per-die round-robin
@@ -191,7 +193,9 @@ tracker's erase queue and walk, the health registers, the taps in recovery
 and post-decode, and the refresh port of the top. Version 1.3 adds the LLR
 adaptation unit (`rtl/adapt`), the profile unit's set write port, the soft
 decoder's payload credit, the adaptation registers and statistics, and the
-taps in the top. A figure taken on an earlier commit names that commit. The wrapper
+taps in the top. Since then a context takes its read sequence number when
+its read is issued (77b9307) and the soft decoder sets its own order within
+each block row (040c383). A figure taken on an earlier commit names that commit. The wrapper
 checks add no logic. The soft decoder, the tracker, the encoder and the
 enterprise build were synthesized again after their changes, and the
 tracker and the encoder's intake stage laid out again. Targets are the
@@ -201,7 +205,7 @@ targets.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Corrected payload rate, enterprise build, Z = 256, `kb` = 140, channel latency 50 to 90 us | at least 9 GB/s at about three iterations | at least 9.602 GB/s over five seeds (seed 231, at 3.11 iterations; 10.177 GB/s on seed 131), on fbc3cfe and again on 969b491, each seed's figure in `doc/test_plan.rst` | `make test` (top-level `throughput` and `throughput_2` to `throughput_5`, which fail below 9 GB/s or 3.0 iterations) |
-| Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes | at most 1,300 | 1,240.5 in `make test` on d137a4c (1,160 word passes and 80.5 stall and overhead cycles), 1,239.5 in `make soft-speed` on 9792cfa (another seed) | `make test` (soft decoder `speed`, which fails above 1,300), `make soft-speed` |
+| Soft decoder cycles per layered iteration, Z = 256, 580 circulants, 128 lanes, any load order | at most 1,300 | on 040c383, in `make soft-speed`: 1,223.1 on `ent_z256` (1,160 word passes and 63.1 stall and overhead cycles), 1,228.5 on `ent_z256` loaded in the adverse order, 1,243.7 on a random code loaded in random and in ascending order | `make test` (soft decoder `speed`, `speed_adverse`, `speed_random` and `speed_ascending`, which fail above 1,300), `make soft-speed` |
 | Largest read count of a job that needs every step but stripe rebuild | at most 12 | On 0c73486 and again on 217a5de, 12 on both builds and on each of seeds 141, 241 and 341, all 20 jobs OK on seed 141; on seeds 241 and 341 one and two jobs end UNCORRECTABLE after 10 reads (see known issues) | `make test` (top-level `recovery_bound`, `recovery_bound_2`, `recovery_bound_3`) |
 | Soft decoder frame errors against the float model, 2,000 frames at each of three raw BERs | at most 1.5 times | 1.27 at 0.0145, 1.12 at 0.0150, 1.10 at 0.0155, every frame decoded by the RTL, on 8bc42c0 | `make accuracy` |
 | Encoder cycles per codeword, enterprise build, Z = 256, `kb` = 140, `mb` = 12, payload columns of degree 4, read latency 200 cycles, no backpressure | at most 211 (9 GB/s) | 168.0 on one profile and 168.0 on two profiles in turn, on c04ed6d and again on 3e1be89 | `make test` (top-level `program_throughput` and encoder `throughput`, `throughput2`, which fail above 211) |
@@ -237,8 +241,10 @@ parasitics:
 | Hard decoder, with the early end of two-word cycles | 329,486 | 52 | +1,149.2 ps | `make syn-hard-dec` | fbc3cfe |
 | Soft decoder | 316,249 | 215 | +816.2 ps | `make syn-ent` (its `soft_dec` row, as in `make syn-soft-dec`) | e0413a1 |
 | Soft decoder, with the payload credit | 317,110 | 215 | +733.0 ps | `make syn-soft-dec` | 628e1cd |
+| Soft decoder, with its own order within each block row | 353,515 | 215 | +734.5 ps | `make syn-soft-dec` | 040c383 |
 | Staging with the soft-bit assembler | 251,422 | 183 | +932.5 ps | `make syn-staging`, `make syn-ent` | 63e2a54, e0413a1 |
 | Recovery, with the member finish's health mark | 106,777 | 65 | +327.8 ps | `make syn-recovery` | e057b83 |
+| Recovery, with the read number taken at issue | 105,451 | 65 | +366.3 ps | `make syn-recovery` | 77b9307 |
 | Tracker | 8,878 | 32 | +1,038.4 ps | `make syn-tracker` | 217a5de |
 | Tracker with the erase queue and walk, on the shared banked line memory (`ks_ram_banked`) | 14,335 | 32 | +870.9 ps | `make syn-tracker` | 23ada26 |
 | Media health monitor (`ks_health`, 1,024 sets), on the shared banked line memory | 29,145 | 32 | +1,193.8 ps | `make syn-health` | 23ada26 |
@@ -304,9 +310,24 @@ path is +733.0 ps inside the soft decoder, and the adaptation unit's worst
 in the top is +903.5 ps.
 
 Layout on ASAP7 at 2.353 ns, timed at WC and BC after extraction
-(`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). The runs of
-this release time the ports from a flip-flop at the unit's mean clock
-insertion delay:
+(`make pnr`, `make pnr-report`, details in `syn/pnr/README.md`). Every run
+times the ports from a flip-flop at the unit's mean clock insertion delay.
+The runs of this release also take the hold budget that composes between
+units: every input may change 30 ps after the clock and every output must
+hold for 30 ps, inputs are driven by a `BUFx2_ASAP7_75t_R` and outputs carry
+2.5 fF. These units pass under it:
+
+| Unit | Commit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
+|---|---|---|---|---|---|---|---|
+| Recovery event pipeline (`ks_recovery_core`, 20 contexts), read number taken at issue | 2b62f38 | 17,601 | 19,485 of 19,485 | 0 | +29.9 / +627.5 ps | +44.2 / +15.2 ps | pass |
+| Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 273da8d | 6,528 | 7,338 of 7,338 | 0 | +889.0 / +1,285.9 ps | +31.5 / +0.7 ps | pass |
+| Encoder intake stage (`ks_enc_intake`) | 273da8d | 11,293 | 11,361 of 11,361 | 0 | +890.9 / +1,304.8 ps | +19.4 / +21.9 ps | pass |
+@@INTAKE@@
+The earlier runs below took a minimum delay of +117.65 ps (5 percent of the
+period) on every input and every output. An output minimum of that sign is
+met by any output, while every input assumed 117.65 ps that no output was
+made to give, so their hold sign-off does not cover the paths between
+units. Setup and the hold of paths inside each unit are as given:
 
 | Unit | Commit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|---|
