@@ -322,7 +322,6 @@ hold for 30 ps, inputs are driven by a `BUFx2_ASAP7_75t_R` and outputs carry
 | Recovery event pipeline (`ks_recovery_core`, 20 contexts), read number taken at issue | 2b62f38 | 17,601 | 19,485 of 19,485 | 0 | +29.9 / +627.5 ps | +44.2 / +15.2 ps | pass |
 | Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 273da8d | 6,528 | 7,338 of 7,338 | 0 | +889.0 / +1,285.9 ps | +31.5 / +0.7 ps | pass |
 | Encoder intake stage (`ks_enc_intake`) | 273da8d | 11,293 | 11,361 of 11,361 | 0 | +890.9 / +1,304.8 ps | +19.4 / +21.9 ps | pass |
-@@INTAKE@@
 The earlier runs below took a minimum delay of +117.65 ps (5 percent of the
 period) on every input and every output. An output minimum of that sign is
 met by any output, while every input assumed 117.65 ps that no output was
