@@ -531,8 +531,8 @@ a closing line with no failed check and no assertion error in its log.
      - Tests
      - What they check
    * - ``dv/soft_dec`` (both builds)
-     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, ``credit``, ``held``, ``flush``, ``norm_low``, ``clip``, ``reopen``, ``single``, ``reopen_end``, and ``speed``, ``speed_random``, ``speed_ascending`` and ``speed_adverse`` on the enterprise build
-     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128, block rows of a single circulant), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. Because software may write the entries of a block row in any order, ``speed_random``, ``speed_ascending`` and ``speed_adverse`` take the same measure on three more Z = 256 profiles of 580 circulants from ``dv/gen/gen_order_cases.py``. ``soft_random_z256`` is a random 12 x 152 code with a dual-diagonal parity part and 140 payload columns of degree 4 (five of degree 3) on random block rows, each row in random order, and ``soft_ascending_z256`` is the same code with each row in ascending column order. ``soft_adverse_z256`` is ``ent_z256`` with each row opening on the columns it shares with the row processed before it, the column that row processed last first. Each test decodes its profile's three generated frames back to back with no backpressure: a read that never converges at its limit of 20, and a read of three and one of seven strobes that converge after 4 iterations, whose payloads must equal the written codeword. The reference's result for each frame must also match the generator's. A test named in ``dv/soft_dec/known_failing.txt`` (as ``TEST_ent`` or ``TEST_cli``) is reported apart. ``reopen`` pulses the invalidate of the profile whose circulant list is being fetched, in each cycle from the first cycle of the list request to past the last beat. The frame must decode with the list it fetched, and the next frame of the same number and generation, on another matrix, must fetch the list again. The two cycles between the dispatch handshake and the list request are left out, because the specification does not say whether they belong to the fetch. ``reopen_end`` puts the invalidate in the cycle after the last beat, while the reordered copy is still being written, in six rounds. ``single`` decodes ``soft_single_z64``, whose block rows 0, 3 and 5 hold a single circulant, with the generator's cross-check frames and random reads, between frames of ``z32``. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
+     - ``profiles``, ``mixed``, ``xchk``, ``limits``, ``fail``, ``wrong``, ``strobes``, ``norm``, ``reload``, ``reset``, ``random``, ``credit``, ``held``, ``flush``, ``norm_low``, ``clip``, ``reopen``, ``single``, ``reopen_end``, ``order_copy``, and ``speed``, ``speed_random``, ``speed_ascending`` and ``speed_adverse`` on the enterprise build
+     - Every result and payload against the bit-exact reference ``ks_ref_soft_pkg``, on every generated profile (Z = 256 with 580 circulants, Z = 32 and 48, a dense 12 x 152 profile, profiles whose consecutive rows share every column, client Z = 80, 96, 112 and 128, block rows of a single circulant), back-to-back frames of different profiles, a reload between frames, iteration limits 0, 1 and 255, frames that converge to a wrong codeword and frames that never converge. ``credit``, ``held`` and ``flush`` drive the three phase-one waits described under `Cover points`_ and check them from inside the decoder. ``norm_low`` runs 96 frames at N = 7 down to 2, the factors that no other test uses. These are the only factors at which the clip of ``|Q|`` at 63 can change a message, and even there it seldom changes a result, so a copy of the decoder that clips at 127 passes ``norm_low`` too. ``clip`` replays six frames (``soft_z32_clip.sfr``) that the generator picked because their results differ under the two clips. ``speed`` measures cycles per layered iteration and fails above 1,300. Because software may write the entries of a block row in any order, ``speed_random``, ``speed_ascending`` and ``speed_adverse`` take the same measure on three more Z = 256 profiles of 580 circulants from ``dv/gen/gen_order_cases.py``. ``soft_random_z256`` is a random 12 x 152 code with a dual-diagonal parity part and 140 payload columns of degree 4 (five of degree 3) on random block rows, each row in random order, and ``soft_ascending_z256`` is the same code with each row in ascending column order. ``soft_adverse_z256`` is ``ent_z256`` with each row opening on the columns it shares with the row processed before it, the column that row processed last first. Each test decodes its profile's three generated frames back to back with no backpressure: a read that never converges at its limit of 20, and a read of three and one of seven strobes that converge after 4 iterations, whose payloads must equal the written codeword. The reference's result for each frame must also match the generator's. A test named in ``dv/soft_dec/known_failing.txt`` (as ``TEST_ent`` or ``TEST_cli``) is reported apart. ``reopen`` pulses the invalidate of the profile whose circulant list is being fetched, in each cycle from the first cycle of the list request to past the last beat. The frame must decode with the list it fetched, and the next frame of the same number and generation, on another matrix, must fetch the list again. The two cycles between the dispatch handshake and the list request are left out, because the specification does not say whether they belong to the fetch. ``reopen_end`` puts the invalidate in the cycle after the last beat, while the reordered copy is still being written, in six rounds. ``single`` decodes ``soft_single_z64``, whose block rows 0, 3 and 5 hold a single circulant, with the generator's cross-check frames and random reads, between frames of ``z32``. In every test but those on the behavioural model, the testbench reads each list copy inside the decoder as it is written. It fails a copy when a block row does not start at its load-order address, is not in the processing order of the specification or holds a shift not split by m, and when the row start or degree table differs from the load order. ``order_copy`` fetches ``z32_n8``, ``soft_wide_z64``, ``soft_single_z64``, ``soft_dense_z32`` and a copy of ``soft_light_z128`` whose row 0 holds a single circulant, each behind another profile, and runs the ``reopen`` round on each. At full rate the invalidate is placed in every cycle of a copy of up to 80 cycles and of the first four and last 12 cycles of a longer one, and in six steps between, and at 70% ready in five steps over the copy. It fails unless two copies are checked in each round and an invalidate meets a copy after its last beat. Before reset every test compares the design's APP, message, channel value, soft index and normalization factor widths, its profile limits, channel scale and clip of ``|Q|`` with the specification's figures, which the reference holds as its own constants, and stops with a failure on a mismatch
    * - ``dv/hard_dec`` (256 and 128 lanes)
      - ``clean``, ``correct``, ``mixed``, ``fail``, ``wrong``, ``reload``, ``settings``, ``reset``, ``random``, ``sense``, ``throughput``, ``held``, ``tiny``, and the self-test of the reference ``ks_ref_code_pkg``
      - Every result and payload against the bit-exact reference, with a staging model of random read latency. ``mixed`` interleaves Z = 32 and 48 frames with the largest profile of the lane count, ``reload`` reloads profiles between and during frames (another matrix under the same number and generation, another geometry, the invalidate swept against a frame start), ``fail`` and ``wrong`` take frames that never converge and frames that converge to a wrong codeword, ``settings`` sweeps iteration limits and flip thresholds, ``reset`` resets mid-frame, and ``random`` runs under random stalls on every port. ``sense`` flips a channel bit behind the model's back and expects the checks to see it. ``held`` closes the result port, and in other rounds the payload port, queues ten converging frames and keeps the port closed until no frame has been dispatched for 3,000 cycles. It then expects nothing taken at the closed port, the port still offered, and all ten results and payloads after it opens. Two more rounds hold the result port on frames that never converge at an iteration limit of 2, which free their set at once, so a third frame finishes while two results wait at the port. ``tiny`` decodes errors on the zero codeword of profiles that the testbench builds, of one or two block rows and two to eight block columns with only the first and last column filled, next to frames of ``z32_n8`` and ``z32_n16``. ``throughput`` fails above 634 cycles a frame at 256 lanes and, at both widths, above two column map fetches for one profile. A frame that the decoder ends early in a two-word cycle (``cycle_stop_c``) is compared with the reference run to its limit, like every other result

@@ -74,6 +74,7 @@ for entry in "${all_builds[@]}"; do
   # Append new tests, because each seed follows from the place in the list
   list+=(norm_low clip reopen single reopen_end)
   [[ $name == ent ]] && list+=(speed_random speed_ascending speed_adverse)
+  list+=(order_copy)
 
   # Keep the tests named on the command line
   if (($# > 0)); then

@@ -772,6 +772,133 @@ module tb_soft_dec #(
   end
 `endif
 
+  // List copy, watched inside the decoder. Every copy must place each block
+  // row at its load-order start, in the processing order of the
+  // specification, with each shift split by m. The behavioural model keeps
+  // no copy, so its self-check skips the watch.
+  int unsigned copies_checked;
+  int unsigned copy_inval_tail;
+  longint unsigned copy_request_cycle;
+  longint unsigned copy_end_cycle;
+
+`ifndef KS_SOFT_MODEL
+  int unsigned copy_row[$];
+  int unsigned copy_col[$];
+  int unsigned copy_shift[$];
+  int unsigned copy_z;
+  int unsigned copy_mb;
+  ks_soft_dec_pkg::circ_entry_t copy_written[int unsigned];
+
+  // Sub-layer count m, the smallest divisor of z that leaves at most LANES rows
+  function automatic int unsigned sub_layers(int unsigned z);
+    for (int unsigned m = 1; m <= z; m++) if (z % m == 0 && z / m <= LANES) return m;
+    return z;
+  endfunction
+
+  function automatic void check_copy();
+    int unsigned start[MaxRows];
+    int unsigned degree[MaxRows];
+    bit member[MaxRows][MaxCols];
+    int unsigned shift_of[MaxRows][MaxCols];
+    int unsigned m = sub_layers(copy_z);
+    int unsigned wrong = 0;
+    string first_wrong = "";
+
+    // Gather the rows in load order
+    foreach (degree[r]) degree[r] = 0;
+    foreach (member[r, c]) member[r][c] = 0;
+    foreach (copy_row[i]) begin
+      automatic int unsigned r = copy_row[i];
+      if (degree[r] == 0) start[r] = i;
+      degree[r]++;
+      member[r][copy_col[i]] = 1;
+      shift_of[r][copy_col[i]] = copy_shift[i];
+    end
+    tb_check(copy_written.size() == copy_row.size(), $sformatf(
+             "list copy writes %0d entries for %0d beats", copy_written.size(), copy_row.size()));
+
+    // Walk each row in its processing order
+    for (int unsigned r = 0; r < copy_mb; r++) begin
+      automatic int unsigned p = (r + copy_mb - 1) % copy_mb;
+      automatic int unsigned q = (r + 2 * copy_mb - 2) % copy_mb;
+      automatic int unsigned addr = start[r];
+      if (int'(u_dut.u_list.row_start_q[r]) != start[r] ||
+          int'(u_dut.u_list.row_degree_q[r]) != degree[r]) begin
+        wrong++;
+        if (first_wrong == "")
+          first_wrong = $sformatf("row %0d starts at %0d with degree %0d, expected %0d and %0d", r,
+                                  u_dut.u_list.row_start_q[r], u_dut.u_list.row_degree_q[r],
+                                  start[r], degree[r]);
+      end
+      for (int unsigned group = 0; group < 3; group++) begin
+        for (int unsigned c = 0; c < MaxCols; c++) begin
+          automatic bit in_p = member[p][c];
+          automatic bit in_q = (r != 1) && member[q][c];
+          automatic ks_soft_dec_pkg::circ_entry_t want;
+          if (!member[r][c] || group != (!in_p ? 0 : !in_q ? 1 : 2)) continue;
+          want.col = BlockColW'(c);
+          want.shift_div = 8'(shift_of[r][c] / m);
+          want.shift_mod = 2'(shift_of[r][c] % m);
+          if (!copy_written.exists(addr) || copy_written[addr] != want) begin
+            wrong++;
+            if (first_wrong == "")
+              first_wrong = $sformatf(
+                  "row %0d entry %0d at address %0d: column %0d shift %0d / %0d expected, %s", r,
+                  addr - start[r], addr, c, want.shift_div, want.shift_mod,
+                  copy_written.exists(addr) ? $sformatf(
+                      "column %0d shift %0d / %0d written", copy_written[addr].col,
+                      copy_written[addr].shift_div, copy_written[addr].shift_mod) : "not written");
+          end
+          addr++;
+        end
+      end
+    end
+    if (wrong != 0)
+      tb_fail($sformatf("list copy of %0d rows: %0d entries out of order, first %s", copy_mb,
+                        wrong, first_wrong));
+    copies_checked++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_row.delete();
+      copy_col.delete();
+      copy_shift.delete();
+      copy_written.delete();
+    end else begin
+      // Start a copy at the list request
+      if (list_req_valid && list_req_ready) begin
+        copy_row.delete();
+        copy_col.delete();
+        copy_shift.delete();
+        copy_written.delete();
+        copy_request_cycle = cycle;
+      end
+
+      // Note the beats, the writes and invalidates after the last beat
+      if (list_valid && list_ready) begin
+        copy_row.push_back(int'(list_beat.row));
+        copy_col.push_back(int'(list_beat.col));
+        copy_shift.push_back(int'(list_beat.shift));
+        copy_z  = int'(list_beat.geom.z);
+        copy_mb = int'(list_beat.geom.mb);
+      end
+      if (inval_valid && inval_profile == u_dut.u_list.profile_q && !u_dut.u_list.fetching_q &&
+          u_dut.u_list.copying)
+        copy_inval_tail++;
+      if (u_dut.u_list.write_q) begin
+        automatic int unsigned addr = int'(u_dut.u_list.waddr_q);
+        if (copy_written.exists(addr)) tb_fail($sformatf("list copy address %0d written twice", addr));
+        copy_written[addr] = u_dut.u_list.wdata_q;
+      end
+      if (u_dut.u_list.write_last_q) begin
+        copy_end_cycle = cycle;
+        check_copy();
+      end
+    end
+  end
+`endif
+
   // Test helpers
   function automatic bit fits(string name);
     return profiles.exists(name) && profiles[name].z <= MAX_Z;
@@ -1262,8 +1389,15 @@ module tb_soft_dec #(
   // copy makes it decode right.
   task automatic reopen_round(int unsigned round, int unsigned k, bit after_last,
                               output int unsigned phase);
-    string first = (round % 2 == 0) ? "z32" : "z48";
-    string second = (round % 2 == 0) ? "z48" : "z32";
+    int unsigned length;
+    reopen_pair((round % 2 == 0) ? "z32" : "z48", (round % 2 == 0) ? "z48" : "z32", round, k,
+                after_last, phase, length);
+  endtask
+
+  // The same round on two named profiles, giving the cycles from the list
+  // request to the last write of the first frame's copy
+  task automatic reopen_pair(string first, string second, int unsigned round, int unsigned k,
+                             bit after_last, output int unsigned phase, output int unsigned length);
     int unsigned fetches_at_start = fetch_count;
     tb_frame f;
 
@@ -1282,6 +1416,7 @@ module tb_soft_dec #(
     phase = (fetch_count == fetches_at_start) ? 0 : fetch_active ? 1 : 2;
     pulse_invalidate(0);
     drain(2000000);
+    length = int'(copy_end_cycle - copy_request_cycle);
     tb_check(fetch_count == fetches_at_start + 1, $sformatf(
              "reopen k %0d: %0d list fetches for the first frame", k,
              fetch_count - fetches_at_start));
@@ -1329,6 +1464,59 @@ module tb_soft_dec #(
       $display("[%0d] reopen_end: round %0d", cycle, round);
       reopen_round(round, 0, 1'b1, phase);
     end
+    check_quiet(100);
+  endtask
+
+  // Move column 0 of soft_light_z128 from row 0 to the end of row 11, so that
+  // row 0 holds one circulant and row 11 arrives out of column order. The
+  // codewords of the original code serve as reads.
+  function automatic void add_light_row0();
+    ref_profile base = profiles["soft_light_z128"];
+    ref_profile p = new("light_row0", base.mb, base.nb, base.z);
+    int moved = -1;
+    foreach (base.entry_row[e]) begin
+      if (base.entry_row[e] == 0 && moved < 0) moved = e;
+      else p.add_entry(base.entry_row[e], base.entry_col[e], base.entry_shift[e]);
+    end
+    p.add_entry(base.mb - 1, base.entry_col[moved], base.entry_shift[moved]);
+    profiles["light_row0"]  = p;
+    codewords["light_row0"] = codewords["soft_light_z128"];
+  endfunction
+
+  // Back-to-back copies of one, two and twelve block rows, of dense rows and
+  // of a row 0 with one circulant, each with the invalidate of its profile
+  // swept over the copy and its reordered tail
+  task automatic test_order_copy();
+    string names[$] = '{"z32_n8", "soft_wide_z64", "light_row0", "soft_single_z64", "soft_dense_z32"};
+    int unsigned rounds = 0;
+    add_light_row0();
+    for (int unsigned pct = 100; pct >= 70; pct -= 30) begin
+      set_backpressure(pct);
+      foreach (names[i]) begin
+        string second = names[(i+1)%names.size()];
+        int unsigned phase;
+        int unsigned length;
+        int unsigned step;
+
+        // Time the copy, then place the invalidate after the request
+        reopen_pair(names[i], second, rounds++, 0, 1'b0, phase, length);
+        $display("[%0d] order_copy: %s at %0d%% ready, copy of %0d cycles", cycle, names[i], pct,
+                 length);
+        for (int unsigned k = 1; k <= length + 2; k += step) begin
+          reopen_pair(names[i], second, rounds++, k, 1'b0, phase, length);
+          step = (pct < 100) ? length / 5 + 1 : (length <= 80 || k < 4 || k + 12 > length) ? 1 :
+              length / 6;
+        end
+      end
+    end
+    $display("[%0d] order_copy: %0d rounds, %0d copies checked, %0d invalidates after the last beat",
+             cycle, rounds, copies_checked, copy_inval_tail);
+`ifndef KS_SOFT_MODEL
+    tb_check(copies_checked >= 2 * rounds, $sformatf("%0d list copies checked in %0d rounds",
+                                                     copies_checked, rounds));
+    tb_check(copy_inval_tail > 0, $sformatf("%0d invalidates met a copy after its last beat",
+                                            copy_inval_tail));
+`endif
     check_quiet(100);
   endtask
 
@@ -1733,6 +1921,10 @@ module tb_soft_dec #(
     flush = 0;
     presenting = 0;
     credit_stalls = 0;
+    copies_checked = 0;
+    copy_inval_tail = 0;
+    copy_request_cycle = 0;
+    copy_end_cycle = 0;
     held_stalls = 0;
     held_only = 0;
     behind_load = 0;
@@ -1794,6 +1986,7 @@ module tb_soft_dec #(
       "reload": test_reload();
       "reopen": test_reopen();
       "reopen_end": test_reopen_end();
+      "order_copy": test_order_copy();
       "reset": test_reset();
       "random": test_random();
       "credit": test_credit();
