@@ -503,9 +503,37 @@ found by a probe or a review, with its reason.
   FIFOs' macro address copies have no reset either and take their pointers'
   values at the first clock edge in reset, which the reset synchronizer
   inside the top always gives.
-- Layout with this release's port rule passes for recovery's event
-  pipeline, post-decode, stripe, the tracker, intake, the registers, the
-  profile and the encoder's fetch and intake stages.
+- Unit hold sign-off does not cover every path between units. Under the
+  composed hold budget (30 ps on inputs, -30 ps on outputs, with a driving
+  cell and a load) recovery's event pipeline and the encoder's fetch and
+  intake stages were laid out again and pass. Post-decode, stripe, the
+  tracker, intake, the registers, the profile and the health monitor were
+  not laid out again under it in this release, because each layout takes
+  40 minutes to three hours on this machine, one at a time, and the profile's
+  and the monitor's routers need 20 to 24 GB. Their results, in the second
+  layout table, took +117.65 ps as the minimum delay of every input and
+  output, which no output was made to give, so their hold results do not
+  cover the paths that enter them from other units. Even under the composed
+  budget each unit's clock tree is built alone, so a skew between the trees
+  of two units is not timed, and no hold timing of the assembled block
+  exists.
+- The soft decoder's ordering of each block row (`ks_soft_dec_order`) adds
+  36,405 cells to the decoder (353,515 against 317,110 in
+  `make syn-soft-dec`), most of them in its three row buffers of 152 shifts
+  each. It also makes a list copy end later: 704 cycles instead of 586 for
+  `ent_z256` with the beats back to back, and 2,154 instead of 1,830 for a
+  dense 12 x 152 profile, which a frame waits for only when the decoder's
+  copy misses. The figure of 1,300 cycles per iteration was measured on
+  `ent_z256` and on one random code of 580 circulants. Another code of that
+  size whose consecutive block rows share more columns can stall more.
+- The enterprise build was not synthesized whole (`make syn-ent`) with the
+  soft decoder's ordering or recovery's read number change, and neither was
+  the client build, so the paths between those units and the top are timed
+  only on the earlier RTL. `list_ready_o` of the soft decoder's list copy is
+  now decoded from the ordering module's bank states instead of coming from
+  a flop, and no linked run has timed its path into the profile unit.
+- Layout with the earlier port budget passes for post-decode, stripe, the
+  tracker, intake, the registers, the profile and the health monitor.
   The tracker's pass is thin and the profile's took four runs. The tracker
   passed on its third and last attempt (217a5de) with +1.0 ps of
   hold at BC, into the read enable of one line macro whose clock arrives

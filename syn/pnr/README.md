@@ -334,6 +334,29 @@ and tie cell, without fill and tap cells. Slack is in ps.
 | `enc_intake`, first attempt | 1402f79 | 11,258 | 0 | 1,726.0 | 4,682.1 | 11,330 of 11,330 | 0 | +943.8 / 0.0 | +96.7 / 0.0 | +1,330.2 / 0.0 | +45.0 / 0.0 | pass |
 | `enc_intake`, on the final RTL | 58e5cf4 | 11,296 | 0 | 1,734.1 | 4,704.9 | 11,368 of 11,368 | 0 | +797.6 / 0.0 | +99.5 / 0.0 | +1,246.4 / 0.0 | +44.1 / 0.0 | pass |
 
+### Runs under the composed hold budget
+
+These runs take the hold budget, driving cell and load of the Constraints
+section. The other units were not laid out again under it, so their rows
+above hold the earlier budget of +117.65 ps on every input and output.
+
+| Unit | Commit | Cells | Macros | Area (um2) | Die (um2) | Routed nets | Router DRC | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `enc_fetch` | 273da8d | 6,528 | 10 | 3,555.9 | 9,323.2 | 7,338 of 7,338 | 0 | +889.0 / 0.0 | +31.5 / 0.0 | +1,285.9 / 0.0 | +0.7 / 0.0 | pass |
+| `enc_intake` | 273da8d | 11,293 | 0 | 1,733.3 | 4,704.9 | 11,361 of 11,361 | 0 | +890.9 / 0.0 | +19.4 / 0.0 | +1,304.8 / 0.0 | +21.9 / 0.0 | pass |
+| `recovery_core_16`, read number taken at issue | 2b62f38 | 17,601 | 10 | 3,228.0 | 8,337.0 | 19,485 of 19,485 | 0 | +29.9 / 0.0 | +44.2 / 0.0 | +627.5 / 0.0 | +15.2 / 0.0 | pass |
+@@INTAKE_ROW@@
+The three ran one at a time on 4 cores beside simulation builds. `enc_fetch`
+took 23 minutes and its router peaked at 4.3 GB, `enc_intake` 47 minutes
+at 4.6 GB and `recovery_core_16` 61 minutes at 6.8 GB. Their clock
+insertion delays at WC were 252.3, 200.5 and 271.5 ps. The worst setup path
+of `recovery_core_16` is again from `rec_cfg_i` into `s2_entry_q`, and its
+worst hold path at BC from `s2_entry_q` into the context RAM. Its worst
+input hold paths, from `sevt_i` into `event_q`, have +44 ps at WC. In
+`enc_intake` an output driven from a flip-flop through an inverter and the
+flow's output buffer holds for about 62 ps at BC, 32 ps more than the
+budget asks.
+
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
 hold path at BC from `s2_entry_q` into the context RAM. The run took 103
