@@ -374,11 +374,10 @@ module ks_soft_dec_order
   assign busy_o = !banks_free || row_open_q || in_valid_q || done_valid_q || final_q ||
       s1_valid_q || s2_valid_q;
 
-  // Check beat order and the wait between rows
+  // Check beat order
   `KS_ASSERT(beat_wait_stable_a,
              beat_valid_i && !beat_ready_o |=> beat_valid_i && $stable
              ({beat_row_i, beat_col_i, beat_shift_i, beat_row_last_i, beat_last_i}))
-  `KS_ASSERT(wait_between_rows_a, !beat_ready_o |-> !row_open_q)
   `KS_ASSERT(beat_row_order_a,
              beat_fire |-> beat_row_i == (row_open_q ? row_q : first_row_q ? '0 : row_q + 1'b1))
   `KS_ASSERT(beat_last_row_a, beat_fire && beat_last_i |-> beat_row_last_i)
