@@ -315,13 +315,14 @@ times the ports from a flip-flop at the unit's mean clock insertion delay.
 The runs of this release also take the hold budget that composes between
 units: every input may change 30 ps after the clock and every output must
 hold for 30 ps, inputs are driven by a `BUFx2_ASAP7_75t_R` and outputs carry
-2.5 fF. These units pass under it:
+2.5 fF. These runs took it:
 
 | Unit | Commit | Cells | Routed nets | Router DRC | Setup WNS WC / BC | Hold WNS WC / BC | Result |
 |---|---|---|---|---|---|---|---|
 | Recovery event pipeline (`ks_recovery_core`, 20 contexts), read number taken at issue | 2b62f38 | 17,601 | 19,485 of 19,485 | 0 | +29.9 / +627.5 ps | +44.2 / +15.2 ps | pass |
 | Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 273da8d | 6,528 | 7,338 of 7,338 | 0 | +889.0 / +1,285.9 ps | +31.5 / +0.7 ps | pass |
 | Encoder intake stage (`ks_enc_intake`) | 273da8d | 11,293 | 11,361 of 11,361 | 0 | +890.9 / +1,304.8 ps | +19.4 / +21.9 ps | pass |
+| Intake, full size, first attempt | 273da8d | 24,339 | 24,687 of 24,687 | 0 | +663.2 / +1,152.7 ps | +45.1 / -4.6 ps | fail |
 The earlier runs below took a minimum delay of +117.65 ps (5 percent of the
 period) on every input and every output. An output minimum of that sign is
 met by any output, while every input assumed 117.65 ps that no output was
@@ -506,8 +507,14 @@ found by a probe or a review, with its reason.
 - Unit hold sign-off does not cover every path between units. Under the
   composed hold budget (30 ps on inputs, -30 ps on outputs, with a driving
   cell and a load) recovery's event pipeline and the encoder's fetch and
-  intake stages were laid out again and pass. Post-decode, stripe, the
-  tracker, intake, the registers, the profile and the health monitor were
+  intake stages were laid out again and pass. The intake, on its first
+  attempt under it, misses hold at BC by 4.6 ps (-14.2 ps in all) on four
+  paths from `info_ctx_i` into the read address of its information RAM
+  macro, whose read clock arrives 59 ps after the port reference and which
+  asks for 50 ps of hold. A second attempt was not made in this release.
+  Registering that address, or a hold margin in the repair, would be the
+  next step. Post-decode, stripe, the tracker, the registers, the profile
+  and the health monitor were
   not laid out again under it in this release, because each layout takes
   40 minutes to three hours on this machine, one at a time, and the profile's
   and the monitor's routers need 20 to 24 GB. Their results, in the second

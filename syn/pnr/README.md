@@ -345,8 +345,8 @@ above hold the earlier budget of +117.65 ps on every input and output.
 | `enc_fetch` | 273da8d | 6,528 | 10 | 3,555.9 | 9,323.2 | 7,338 of 7,338 | 0 | +889.0 / 0.0 | +31.5 / 0.0 | +1,285.9 / 0.0 | +0.7 / 0.0 | pass |
 | `enc_intake` | 273da8d | 11,293 | 0 | 1,733.3 | 4,704.9 | 11,361 of 11,361 | 0 | +890.9 / 0.0 | +19.4 / 0.0 | +1,304.8 / 0.0 | +21.9 / 0.0 | pass |
 | `recovery_core_16`, read number taken at issue | 2b62f38 | 17,601 | 10 | 3,228.0 | 8,337.0 | 19,485 of 19,485 | 0 | +29.9 / 0.0 | +44.2 / 0.0 | +627.5 / 0.0 | +15.2 / 0.0 | pass |
-@@INTAKE_ROW@@
-The three ran one at a time on 4 cores beside simulation builds. `enc_fetch`
+| `intake` | 273da8d | 24,339 | 6 | 5,109.8 | 13,266.0 | 24,687 of 24,687 | 0 | +663.2 / 0.0 | +45.1 / 0.0 | +1,152.7 / 0.0 | -4.6 / -14.2 | fail |
+The four ran one at a time on 4 cores beside simulation builds. `enc_fetch`
 took 23 minutes and its router peaked at 4.3 GB, `enc_intake` 47 minutes
 at 4.6 GB and `recovery_core_16` 61 minutes at 6.8 GB. Their clock
 insertion delays at WC were 252.3, 200.5 and 271.5 ps. The worst setup path
@@ -355,7 +355,12 @@ worst hold path at BC from `s2_entry_q` into the context RAM. Its worst
 input hold paths, from `sevt_i` into `event_q`, have +44 ps at WC. In
 `enc_intake` an output driven from a flip-flop through an inverter and the
 flow's output buffer holds for about 62 ps at BC, 32 ps more than the
-budget asks.
+budget asks. `intake` took 102 minutes on its first attempt under the
+budget and misses hold at BC by 4.6 ps on four paths from `info_ctx_i`
+into the read address of its information RAM macro (`u_info`). The
+macro's read clock arrives 59 ps after the port reference and the macro
+asks for 50 ps of hold, while the input is assumed to change 30 ps after
+the reference. No second attempt was made.
 
 The worst setup path of `recovery_core_16` runs from the recovery settings
 (`rec_cfg_i`) through the event decision into `s2_entry_q`, and its worst
