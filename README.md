@@ -735,11 +735,16 @@ found by a probe or a review, with its reason.
   by a model that reports a wrong CRC outcome.
 - The top-level testbench suppresses Verilator lint warnings in its own build
   (`-Wno-lint -Wno-style`), and `make lint` checks the RTL separately.
-- A clean-clone run of `.ci/run` with an empty HOME on 969b491, on 8 cores
-  with nothing beside it, passed in 2,179 s: `make test` in 1,146 s (12,703
-  checks, with `recovery_bound_2` and `recovery_bound_3` on both builds and
-  `recovery_bound` on the client build known failing), `make coverage`,
-  `make formal` (20 of 20) and `make mutants` (40 killed, 2 waived, 803 s).
-  That is more than the 30 minutes aimed at, and the enterprise top-level
-  suite sets the length of the test step. The later commits change only
-  documents.
+- A clean-clone run of `.ci/run` with an empty HOME on f81c314 passed in
+  5,274 s, with a layout and a soft decoder suite running beside it on the
+  same 8 cores: `make test` (12,719 checks, with `recovery_bound_2` and
+  `recovery_bound_3` on both builds and `recovery_bound` on the client build
+  known failing), `make coverage`, `make formal` (20 of 20) and
+  `make mutants` (40 killed, 2 waived, 1,075 s). The run on 969b491, with
+  nothing beside it, took 2,179 s, more than the 30 minutes aimed at. After
+  f81c314 the soft decoder testbench gained the copy order check and the
+  test `order_copy`, and the soft decoder suite passes with them on both
+  builds (45 of 45). The commit that then removed the ordering module's
+  assertion `wait_between_rows_a`, which restated its ready decode, was
+  checked by the format check and the soft decoder's lint alone. The other
+  later commits change only documents.
