@@ -213,9 +213,9 @@ targets.
 | Soft-plane input rate with hard reads interleaved (hard beats beside 0.888 of the offered soft-plane beats) | none stated (the test fails below 0.9) | 0.941, on 0c73486 | `make test` (top-level `soft_rate`) |
 | Corrected payload rate as above, with the health monitor enabled and the refresh port held low | at least 9 GB/s (the read path unchanged) | at least 9.693 GB/s over five seeds (seed 432; 9.791 GB/s on seed 132), on fbc3cfe and again on 969b491 | `make test` (top-level `throughput_health` and `throughput_health_2` to `throughput_health_5`) |
 | Corrected payload rate as above, with the LLR adaptation unit enabled for every profile | at least 9 GB/s | 10.009 GB/s at 3.17 iterations on seed 133, on 0bd38c2 and again on 969b491 | `make test` (top-level `throughput_adapt`) |
-| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.87% of branches; client 99.91%, 99.87%; 126 named cover points hit, on 969b491 | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, four at a time, the longest (`health_table_cover`) in 84 s, in the clean-clone CI run on 969b491 | `make formal` |
-| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on 969b491 | `make mutants` |
+| Line and branch coverage of `rtl/` | at least 90% each | enterprise 99.88% of lines, 99.83% of branches; client 99.91%, 99.83%; every named cover point of the test plan hit, on f81c314 | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 20 of 20 decided: 19 proved unbounded and the health table's cover run reached its 13 covers, four at a time, the longest (`health_table_cover`) in 173 s, in the clean-clone CI run on f81c314 | `make formal` |
+| Mutant rows (one-line RTL faults) | each killed or proved equivalent, at most two waived | 42 rows: 40 killed (among them m44 to m46 of the adaptation unit), m24 and m38 waived, on f81c314 | `make mutants` |
 | Gate-level check, reduced build (Z up to 64, one hard decoder, 32 soft lanes, 16 + 4 contexts, 32 slots, 16 dies, 16 health sets; 665,298 cells, 212 macros) | leaves reset from X with every control output known, and passes one top-level test | on 8fdd630, reset check passed in Icarus (all 17 control outputs known from the third cycle of reset, the refresh and program ports included), `clean` passed (24 of 24 jobs OK) and `health_disturb` passed (one READ_DISTURB request, count 8) | `make gate` |
 
 The `make test` tests behind the rows taken on earlier commits pass in the
