@@ -715,7 +715,10 @@ that bit clears nothing. The clear is applied at the clock edge at which
 ``pready_o`` rises for the ``STAT_CLEAR`` write. An increment that reaches a
 counter at the same edge is lost to the clear, and every later increment is
 counted. The register file's section states which events reach the counters
-at that edge.
+at that edge. A completion, flash request, program completion or refresh
+handshake two cycles before the cycle in which ``pready_o`` is high for the
+``STAT_CLEAR`` write, or later, is counted after the clear, and an earlier one
+is cleared.
 
 A sum counter adds the whole value of each result and saturates when the sum
 would pass the largest value. A soft read request is counted in both
@@ -2256,11 +2259,13 @@ successful one, the rebuilt payload goes through the post-decode check, and its
 verdict, under the job's own context, finishes the job. A member context
 (number ``HOST_CTX`` or above) sends its finish to stripe rebuild on ``mfin``
 instead of the completion queue, and it is released to the intake once stripe
-rebuild has taken the finish. A member told to stop (``mabort``) finishes
-UNCORRECTABLE at its next decision point (tracker answer, slot grant, read end,
-decode result or verdict) without another read or decode. A read whose grant
-is processed before the stop is still issued, and the context is held until it
-has ended. A stop for a member that has already finished is ignored.
+rebuild has taken the finish. A member told to stop (``mabort``) finishes at
+its next decision point (tracker answer, slot grant, read end, decode result or
+verdict) without another read or decode: FLASH_ERROR when the read ends with a
+flash error or a wrong length or times out, ERASED when its first read is
+erased, and UNCORRECTABLE otherwise. A read whose grant is processed before the
+stop is still issued, and the context is held until it has ended. A stop for a
+member that has already finished is ignored.
 
 For each decode result processed, the sequencer reports on ``stat_o`` whether
 it came from a hard or the soft decoder, with its iterations and corrected

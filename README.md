@@ -323,6 +323,7 @@ hold for 30 ps, inputs are driven by a `BUFx2_ASAP7_75t_R` and outputs carry
 | Encoder fetch stage (`ks_enc_fetch`, with its input FIFO) | 273da8d | 6,528 | 7,338 of 7,338 | 0 | +889.0 / +1,285.9 ps | +31.5 / +0.7 ps | pass |
 | Encoder intake stage (`ks_enc_intake`) | 273da8d | 11,293 | 11,361 of 11,361 | 0 | +890.9 / +1,304.8 ps | +19.4 / +21.9 ps | pass |
 | Intake, full size, first attempt | 273da8d | 24,339 | 24,687 of 24,687 | 0 | +663.2 / +1,152.7 ps | +45.1 / -4.6 ps | fail |
+
 The earlier runs below took a minimum delay of +117.65 ps (5 percent of the
 period) on every input and every output. An output minimum of that sign is
 met by any output, while every input assumed 117.65 ps that no output was
