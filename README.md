@@ -515,16 +515,15 @@ found by a probe or a review, with its reason.
   asks for 50 ps of hold. A second attempt was not made in this release.
   Registering that address, or a hold margin in the repair, would be the
   next step. Post-decode, stripe, the tracker, the registers, the profile
-  and the health monitor were
-  not laid out again under it in this release, because each layout takes
-  40 minutes to three hours on this machine, one at a time, and the profile's
-  and the monitor's routers need 20 to 24 GB. Their results, in the second
-  layout table, took +117.65 ps as the minimum delay of every input and
-  output, which no output was made to give, so their hold results do not
-  cover the paths that enter them from other units. Even under the composed
-  budget each unit's clock tree is built alone, so a skew between the trees
-  of two units is not timed, and no hold timing of the assembled block
-  exists.
+  and the health monitor were not laid out again under it in this release,
+  because each layout takes 40 minutes to three hours on this machine, one
+  at a time, and the profile's and the monitor's routers need 20 to 24 GB.
+  Their results, in the second layout table, took +117.65 ps as the minimum
+  delay of every input and output, which no output was made to give, so
+  their hold results do not cover the paths that enter them from other
+  units. Even under the composed budget each unit's clock tree is built
+  alone, so a skew between the trees of two units is not timed, and no hold
+  timing of the assembled block exists.
 - The soft decoder's ordering of each block row (`ks_soft_dec_order`) adds
   36,405 cells to the decoder (353,515 against 317,110 in
   `make syn-soft-dec`), most of them in its three row buffers of 152 shifts

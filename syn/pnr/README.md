@@ -346,6 +346,7 @@ above hold the earlier budget of +117.65 ps on every input and output.
 | `enc_intake` | 273da8d | 11,293 | 0 | 1,733.3 | 4,704.9 | 11,361 of 11,361 | 0 | +890.9 / 0.0 | +19.4 / 0.0 | +1,304.8 / 0.0 | +21.9 / 0.0 | pass |
 | `recovery_core_16`, read number taken at issue | 2b62f38 | 17,601 | 10 | 3,228.0 | 8,337.0 | 19,485 of 19,485 | 0 | +29.9 / 0.0 | +44.2 / 0.0 | +627.5 / 0.0 | +15.2 / 0.0 | pass |
 | `intake` | 273da8d | 24,339 | 6 | 5,109.8 | 13,266.0 | 24,687 of 24,687 | 0 | +663.2 / 0.0 | +45.1 / 0.0 | +1,152.7 / 0.0 | -4.6 / -14.2 | fail |
+
 The four ran one at a time on 4 cores beside simulation builds. `enc_fetch`
 took 23 minutes and its router peaked at 4.3 GB, `enc_intake` 47 minutes
 at 4.6 GB and `recovery_core_16` 61 minutes at 6.8 GB. Their clock
